@@ -137,8 +137,13 @@ cycle, high in the next) sets the line's flag in IFR. While ``rst_n`` is low
 each edge detector loads the line's level, so a line held high through reset
 raises no interrupt, and an edge in the first cycle after reset does.
 
-While ``rst_n`` is low the cluster drives no fetch or data request and accepts
-no fetch response (``pf_rsp_ready`` is low). Reset clears both register
+Every output of the cluster is driven from a flop. From the first rising edge
+with ``rst_n`` low the cluster drives no fetch or data request and accepts no
+fetch response (``pf_rsp_ready`` is low). The memories share ``rst_n``, and a
+transfer at a rising edge where ``rst_n`` is low counts on neither side: a
+fetch request, a fetch response, a data grant or load data seen at such an
+edge is dropped by the cluster and must be dropped by the memory too, even
+where the other side's valid and ready were both high. Reset clears both register
 files, the fetch buffer, every pipeline stage, the branch queue and the
 return queues, and loads the control registers with the reset values given
 under Control registers. After reset the cluster fetches from
@@ -324,6 +329,11 @@ the body. Otherwise all eight words are 32-bit instructions.
    * - 1:0
      - reserved
      - Must be 0. Otherwise every compact instruction of the packet is an undefined encoding
+
+A header whose layout field is 0 marks no compact word, and it is an
+undefined encoding. The fetch packet then gives eight slots, each an undefined
+encoding with its p-bit set, so an execute packet that reaches into it raises
+the undefined-encoding exception.
 
 Slots are taken in address order. A word with its layout bit set gives two
 slots, the low half first at address base + 4\ *i*, then the high half at base
@@ -1094,8 +1104,9 @@ flags follow IEEE 754 with default handling:
   below 2\ :sup:`-126` in magnitude.
 * inexact: the rounded result differs from the exact one.
 
-The flags of an instruction land in FPCR's sticky bits with its result, so a
-packet issued four cycles after it reads them. An exact zero sum of operands
+The flags of an instruction land in FPCR's sticky bits one cycle after its
+result, so an MVC issued five cycles after it reads them, and one issued four
+cycles after it still reads the old flags. An exact zero sum of operands
 of opposite signs is +0, except in round toward negative, where it is -0
 (1.0 + -1.0 gives 0x80000000 there). A sum of two zeros of the same sign
 keeps that sign in every mode.
@@ -1208,6 +1219,14 @@ Writes that meet in one cycle:
   same cycle.
 * A sticky bit (LMR.SATF, FPCR flags, EFR causes and bit 31, IFR flags) takes the MVC
   value ORed with the flags that land in the same cycle.
+
+LMR.SATF and the FPCR flags are ORed into their register from flops that
+register the unit's flags with its result, so a flag lands one cycle after the
+result of the instruction that raised it. For an instruction issued in cycle
+*t* with latency *L*, an MVC read issued in cycle *t+L+1* or later sees the
+flag, and one issued in *t+L* or earlier reads the old value. An MVC write of
+the register issued in *t+L* or earlier is ORed with the flag, so the flag
+stays set; one issued in *t+L+1* or later replaces it.
 * An interrupt edge setting a flag wins over an ICR clear or an entry clear
   of that flag in the same cycle. ISR and ICR written in one packet for the
   same flag leave it set.
