@@ -285,13 +285,16 @@ module fdsp_monitor
   // Sample every clock
   always @(posedge clk) begin
     bit [31:0] edges;
+    int dropped;
     clock_count++;
     if (!rst_n) begin
-      in_reset = 1;
-      if (model != null) begin
-        model.stores[0].delete();
-        model.stores[1].delete();
+      // Stores not transferred by now never reach the memory
+      if (model != null && !in_reset) begin
+        dropped = model.drop_stores();
+        $display("monitor: reset at clock %0d, %0d store transfers in flight dropped",
+                 clock_count, dropped);
       end
+      in_reset = 1;
     end else begin
       if (in_reset) start_model();
       in_reset = 0;

@@ -4,8 +4,6 @@
 
     // Vector recognized at this boundary, -1 for none
     int irq_vector = -1;
-    // The same when the restore of a return landing here counts for recognition
-    int irq_vector_restored = -1;
     int irq_taken_at_target = 0;
     int irq_count[16];
     int irq_log_vector[$];
@@ -30,17 +28,18 @@
       return -1;
     endfunction
 
-    // Called at the end of begin_cycle(). A return landing at this packet restores
-    // CSR for the next packet. Whether recognition at this packet sees the restore is
-    // left open by the specification, so an interrupt that only the restored CSR lets
-    // through may be taken here or at the next boundary.
-    function void irq_recognize();
+    // Called at the end of begin_cycle(). Recognition at a return's target packet
+    // already sees the GIE or NMIE that the return restores there.
+    function bit [31:0] irq_status();
       bit [31:0] restored;
       restored = csr;
       if (restore_kind == KIND_IRP) restored[0] = csr[1];
       if (restore_kind == KIND_NRP) restored[2] = 1'b1;
-      irq_vector = irq_pick(csr);
-      irq_vector_restored = irq_pick(restored);
+      return restored;
+    endfunction
+
+    function void irq_recognize();
+      irq_vector = irq_pick(irq_status());
     endfunction
 
     // A packet in E1 of this cycle is a boundary
@@ -52,16 +51,18 @@
     // Why vector may not be taken now
     function string irq_why_not(int vector);
       string why;
+      bit [31:0] status;
+      status = irq_status();
       why = "";
       if (irq_return_in_flight()) why = {why, " return in flight"};
-      if (!csr[2]) why = {why, " NMIE clear"};
+      if (!status[2]) why = {why, " NMIE clear"};
       if (vector == 1) begin
         if (!ifr[1]) why = {why, " flag clear"};
       end else begin
-        if (!csr[0]) why = {why, " GIE clear"};
+        if (!status[0]) why = {why, " GIE clear"};
         if (!ifr[vector]) why = {why, " flag clear"};
         if (!ier[vector]) why = {why, " enable clear"};
-        if (ifr[1] && csr[2]) why = {why, " NMI pending"};
+        if (ifr[1] && status[2]) why = {why, " NMI pending"};
         for (int higher = 4; higher < vector; higher++)
         if (ifr[higher] && ier[higher]) why = {why, $sformatf(" INT%0d pending", higher)};
       end
@@ -142,8 +143,8 @@
       annulled = valid === 1'b1 && kill === 1'b1;
 
       if (annulled && (!waiting || addr == expected_addr)) begin
-        vector = (irq_vector_restored >= 0) ? irq_vector_restored : irq_vector;
-        if (vector >= 0 && vector != irq_vector) irq_taken_at_target++;
+        vector = irq_vector;
+        if (vector >= 0 && restore_kind >= 0) irq_taken_at_target++;
         if (vector < 0) begin
           // An exception, or an annul the other checks report
           if (expected_cause != EXC_NONE || waiting) return 0;
@@ -160,7 +161,7 @@
         return 1;
       end
 
-      if (issued && irq_vector >= 0 && irq_vector_restored >= 0)
+      if (issued && irq_vector >= 0)
         problem = $sformatf(
             "%s recognizable at packet %h, which issued instead", irq_name(irq_vector), expected_addr);
       return 0;

@@ -65,6 +65,8 @@ package fdsp_ref_pkg;
     bit [31:3] addr;
     bit [7:0]  be;
     bit [63:0] data;
+    bit [63:0] old;
+    int        order;
   } store_xfer_t;
 
   // One control-register update
@@ -335,6 +337,7 @@ package fdsp_ref_pkg;
     ctl_write_t pending_hw[$];
     branch_t queue[$];
     store_xfer_t stores[2][$];
+    int store_order;
     bit [31:0] edge_flags;
 
     // Sequencing
@@ -350,6 +353,7 @@ package fdsp_ref_pkg;
     bit [31:0] expected_addr;
     int expected_cause;
     reg_write_t landed[$];
+    bit internal_error;
 
     // Packet of this cycle
     fetch_slot_t pkt_slots[$];
@@ -363,6 +367,7 @@ package fdsp_ref_pkg;
     int packets;
     int exceptions;
     int last_cause;
+    int stores_dropped;
     bit trace;
     fdsp_ref_mul mul = new();
 
@@ -397,6 +402,7 @@ package fdsp_ref_pkg;
       queue.delete();
       stores[0].delete();
       stores[1].delete();
+      store_order = 0;
       edge_flags = 0;
       cycle = 0;
       waiting = 1;
@@ -419,7 +425,18 @@ package fdsp_ref_pkg;
       bit undef;
       slots.delete();
       hdr = prog.read32(fp + 28);
-      if (hdr[31:28] == 4'b1110) begin
+
+      // A header that marks no compact word gives eight undefined slots
+      if (hdr[31:28] == 4'b1110 && hdr[27:21] == 7'd0) begin
+        for (int i = 0; i < 8; i++) begin
+          s.addr  = fp + 4 * i;
+          s.size  = 4;
+          s.instr = prog.read32(fp + 4 * i);
+          s.undef = 1;
+          s.pbit  = 1;
+          slots.push_back(s);
+        end
+      end else if (hdr[31:28] == 4'b1110) begin
         for (int i = 0; i < 7; i++) begin
           w = prog.read32(fp + 4 * i);
           if (hdr[21+i]) begin
@@ -581,6 +598,10 @@ package fdsp_ref_pkg;
         for (int r = 0; r < (1 << landed[i].width); r++)
         regs[landed[i].side][landed[i].reg_num+r] = landed[i].data[32*r+:32];
       end
+      internal_error = 0;
+      foreach (landed[i])
+      for (int j = i + 1; j < landed.size(); j++)
+      if (writes_overlap(landed[i], landed[j])) internal_error = 1;
 
       // Land control writes: ICR first so that ISR of the same flag wins
       foreach (pending_ctl[i])
@@ -603,6 +624,9 @@ package fdsp_ref_pkg;
         end else keep_ctl.push_back(pending_hw[i]);
       end
       pending_hw = keep_ctl;
+
+      // Two writes to one register set EFR bit 31 and raise no exception
+      if (internal_error) efr[31] = 1'b1;
       mul.begin_cycle(this);
       ifr |= edge_flags;
       edge_flags = 0;
@@ -1088,6 +1112,17 @@ package fdsp_ref_pkg;
       foreach (fx_writes[i]) pending.push_back(fx_writes[i]);
       foreach (fx_ctl[i]) pending_ctl.push_back(fx_ctl[i]);
       foreach (fx_branches[i]) queue.push_back(fx_branches[i]);
+      // Keep the bytes each transfer replaces, so that a reset can take back a
+      // store that never reached the port
+      for (int side = 0; side < 2; side++) begin
+        for (int i = 0; i < fx_stores[side].size(); i++) begin
+          fx_stores[side][i].old = 0;
+          for (int b = 0; b < 8; b++)
+          if (fx_stores[side][i].be[b])
+            fx_stores[side][i].old[8*b+:8] = dmem.read8({fx_stores[side][i].addr, 3'(b)});
+          fx_stores[side][i].order = store_order++;
+        end
+      end
       foreach (fx_mem_addr[i]) dmem.write8(fx_mem_addr[i], fx_mem_byte[i]);
       for (int i = 0; i < fx_stores[0].size(); i++) stores[0].push_back(fx_stores[0][i]);
       for (int i = 0; i < fx_stores[1].size(); i++) stores[1].push_back(fx_stores[1][i]);
@@ -1147,6 +1182,28 @@ package fdsp_ref_pkg;
       exceptions++;
       last_cause = cause;
       if (trace) $display("model: cycle %0d exception cause %0d at %h", cycle, cause, nrp);
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Reset in mid-run
+    // -------------------------------------------------------------------------
+
+    // Take back every store transfer not yet seen on its port, newest first. The
+    // memory must never see them, because no request transfers once reset is low.
+    function int drop_stores();
+      store_xfer_t left[$];
+      int dropped;
+      left = {stores[0], stores[1]};
+      left.rsort(x) with (x.order);
+      foreach (left[i])
+      for (int b = 0; b < 8; b++)
+      if (left[i].be[b]) dmem.write8({left[i].addr, 3'(b)}, left[i].old[8*b+:8]);
+      dropped = left.size();
+      stores_dropped += dropped;
+      stores[0].delete();
+      stores[1].delete();
+      if (trace && dropped > 0) $display("model: %0d store transfers dropped by reset", dropped);
+      return dropped;
     endfunction
 
     // -------------------------------------------------------------------------

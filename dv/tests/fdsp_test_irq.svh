@@ -264,7 +264,7 @@ class fdsp_irq_test extends fdsp_test;
       $error("%s: %0d interrupts taken, at least %0d expected", name, entries, min_interrupts);
       errors++;
     end
-    $display("[%s] %0d taken at a return's target with its restored CSR", name,
+    $display("[%s] %0d taken at a return's target packet", name,
              fdsp_ref_pkg::fdsp_check::model.irq_taken_at_target);
     $display(
         "[%s] %0d interrupts taken and logged (NMI %0d, INT4 %0d, INT5 %0d, others %0d)", name,
