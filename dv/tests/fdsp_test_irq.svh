@@ -278,15 +278,13 @@ class fdsp_irq_test extends fdsp_test;
     return check_irq_log(final_data) + (record_exceptions ? check_exception_log(final_data) : 0);
   endfunction
 
-  // Expect exactly these (vector, address) entries in the handler log. An address of
-  // 0 is left to the model, for an entry that may come at either of two boundaries.
+  // Expect exactly these (vector, address) entries in the handler log
   function void expect_log(int vectors[$], bit [31:0] addrs[$]);
     foreach (vectors[index]) begin
       expect_word($sformatf("log %0d vector", index), IRQ_LOG_ADDR + 8 * index,
                   32'(vectors[index]));
-      if (addrs[index] != 0)
-        expect_word($sformatf("log %0d return address", index), IRQ_LOG_ADDR + 8 * index + 4,
-                    addrs[index]);
+      expect_word($sformatf("log %0d return address", index), IRQ_LOG_ADDR + 8 * index + 4,
+                  addrs[index]);
     end
     expect_word("log end", IRQ_LOG_ADDR + 8 * vectors.size(), 32'h0);
   endfunction
@@ -751,13 +749,13 @@ class irq_nmi_priority_test extends fdsp_irq_test;
     bit [31:0] addrs[$];
     irq_prologue();
 
-    // Both edges in one cycle: NMI first, then INT4 at the return's target or the packet after
+    // Both edges in one cycle: NMI first, then INT4 at the return's target packet
     anchor = prog.pkt(nop(8));
     edge_at(anchor, 2, 13'(1 << NMI_LINE) | 13'(1 << 0));
     boundary = prog.pkt(nop(1));
     void'(prog.pkt(nop(1)));
     vectors = '{1, 4};
-    addrs   = '{boundary, 0};
+    addrs   = '{boundary, boundary};
     ctl_result(CTL_CSR, "CSR after NMI and INT4", NMIE | GIE | PGIE);
 
     // NMI inside the INT5 handler
