@@ -612,6 +612,231 @@ class fdsp_rand_gen;
     advance(1);
   endfunction
 
+  // -------------------------------------------------------------------------
+  // Fetch packets with a header
+  // -------------------------------------------------------------------------
+
+  // One slot of a header fetch packet: a 32-bit word, or a compact half in bits 15:0
+  typedef struct {
+    bit compact;
+    word_t w;
+    bit p;
+  } slot_t;
+
+  bit hibank;
+  bit unit_taken[8];
+  bit nop_taken;
+  int open_slots = 0;
+  int open_limit = 0;
+  int open_cycles = 1;
+  int header_count = 0;
+  int compact_count = 0;
+  int span_count = 0;
+
+  // Clear the state of one execute packet
+  function void begin_packet();
+    cross_used = '{0, 0};
+    memory_used = '{0, 0};
+    memory_store = '{0, 0};
+    lmr_written = 0;
+    fpcr_written = 0;
+    branch_in_packet = 0;
+    unit_taken = '{default: 0};
+    nop_taken = 0;
+    open_slots = 0;
+    open_limit = rng.range(1, 5);
+    open_cycles = 1;
+  endfunction
+
+  function void end_packet();
+    advance(open_cycles);
+    begin_packet();
+  endfunction
+
+  // Compact load or store through B20-B23 or A20-A23; needs the high bank
+  function bit compact_memory(int side, output half_t h);
+    int index = rng.range(0, 3);
+    int offset = rng.range(0, 7);
+    bit store = rng.chance(40);
+    bit pair = rng.chance(40);
+    int size = pair ? 8 : 4;
+    int ra;
+    bit [31:0] addr;
+    addr = (base_value[side][index] + 32'(offset * size)) & ~32'(size - 1);
+    if (memory_used[1-side] && (store || memory_store[1-side]) && addr < memory_high[1-side] &&
+        addr + size > memory_low[1-side])
+      return 0;
+    if (store) begin
+      ra = pair ? 16 + 2 * rng.range(0, 7) : rng.range(16, 31);
+      h  = pair ? c_stdw(side, ra, 20 + index, offset) : c_stw(side, ra, 20 + index, offset);
+    end else begin
+      ra = pair ? 16 + 2 * rng.range(0, 1) : rng.range(16, 19);
+      if (!claim(side, ra, pair ? 2 : 1, 5)) return 0;
+      h = pair ? c_lddw(side, ra, 20 + index, offset) : c_ldw(side, ra, 20 + index, offset);
+    end
+    memory_used[side] = 1;
+    memory_store[side] = store;
+    memory_low[side] = addr;
+    memory_high[side] = addr + size;
+    return 1;
+  endfunction
+
+  // Compact instruction for a free unit. The written register is 16 to 19 with the
+  // high bank and 0 to 15 without it, moved off the circular bases when they are in use.
+  function bit compact_instruction(output half_t h);
+    int side = rng.range(0, 1);
+    int form = rng.range(0, 7);
+    bit on_s = rng.chance(50);
+    int ra = hibank ? rng.range(16, 19) : rng.range(0, 15);
+    int rb = (hibank ? 16 : 0) + rng.range(0, 15);
+    int u;
+    if (use_circular && ra >= CIRCULAR_FIRST && ra < CIRCULAR_FIRST + 4) ra += 8;
+
+    // NOP of one to four cycles
+    if (form == 7) begin
+      if (nop_taken) return 0;
+      open_cycles = rng.range(1, 4);
+      h = c_nop(open_cycles);
+      nop_taken = 1;
+      return 1;
+    end
+
+    u = 4 * side + (form == 4 ? 1 : form >= 5 ? 3 : int'(on_s));
+    if (unit_taken[u]) return 0;
+    if (form == 6) begin
+      if (!hibank || !compact_memory(side, h)) return 0;
+    end else begin
+      if (!claim(side, ra, 1, 1)) return 0;
+      case (form)
+        0: h = c_add(side, on_s, ra, rb);
+        1: h = c_sub(side, on_s, ra, rb);
+        2: h = c_mv(side, on_s, ra, rb);
+        3: h = c_addk(side, on_s, ra, rng.range(-16, 15));
+        4: h = c_mvk(side, ra, rng.range(-64, 63));
+        default: h = c_daddk(side, ra, rng.range(-16, 15));
+      endcase
+    end
+    unit_taken[u] = 1;
+    return 1;
+  endfunction
+
+  // 32-bit instruction for a free unit, or a one-cycle NOP
+  function bit word_instruction(output word_t w);
+    int u = rng.range(0, 8);
+    if (u == 8) begin
+      if (nop_taken) return 0;
+      nop_taken = 1;
+      w = nop(1);
+      return 1;
+    end
+    if (unit_taken[u]) return 0;
+    if (u % 4 == 2) begin
+      if (!use_m || !m_instruction(u, w)) return 0;
+    end else if (u % 4 == 3) begin
+      if (!d_instruction(u, w)) return 0;
+    end else if (!ls_instruction(u, w)) return 0;
+    unit_taken[u] = 1;
+    return 1;
+  endfunction
+
+  // Try to fill one slot of the open packet
+  function bit try_slot(bit compact, ref slot_t slot);
+    half_t h;
+    word_t w;
+    bit ok = 0;
+    for (int attempt = 0; attempt < 16 && !ok; attempt++) begin
+      if (compact) begin
+        ok = compact_instruction(h);
+        w  = {16'h0, h};
+      end else ok = word_instruction(w);
+    end
+    if (!ok) return 0;
+    slot.compact = compact;
+    slot.w = w;
+    slot.p = 1;
+    if (compact) compact_count++;
+    else instruction_count++;
+    open_slots++;
+    return 1;
+  endfunction
+
+  // A one-cycle NOP in a slot
+  function void nop_slot(bit compact, ref slot_t slot);
+    nop_taken = 1;
+    slot.compact = compact;
+    slot.w = compact ? {16'h0, c_nop(1)} : nop(1);
+    slot.p = 1;
+    open_slots++;
+  endfunction
+
+  // One fetch packet with a header of the given layout, filled with random legal
+  // execute packets. With keep_open its last packet goes on into the next fetch
+  // packet, which must be another header packet from this function.
+  function void header_packet(int layout, bit keep_open);
+    slot_t slots[$];
+    slot_t slot;
+    bit compact;
+    int index;
+    if (open_slots == 0) begin_packet();
+    hibank = rng.chance(50);
+    prog.fp_begin(hibank);
+    for (int word = 0; word < 7; word++) begin
+      for (int half = 0; half < (layout[word] ? 2 : 1); half++) begin
+        compact = layout[word];
+
+        // End the open packet at its slot limit
+        if (slots.size() > 0 && open_slots >= open_limit) begin
+          slots[$].p = 0;
+          end_packet();
+        end
+
+        // A slot that finds no free unit ends the packet, unless a NOP still fits.
+        // A packet that goes on from the previous fetch packet always has its NOP free.
+        if (!try_slot(compact, slot)) begin
+          if (!nop_taken) nop_slot(compact, slot);
+          else begin
+            slots[$].p = 0;
+            end_packet();
+            if (!try_slot(compact, slot)) nop_slot(compact, slot);
+          end
+        end
+        slots.push_back(slot);
+      end
+    end
+
+    // The last slot ends the packet unless another slot fits after it
+    if (keep_open && open_slots < open_limit && !nop_taken) begin
+      span_count++;
+    end else begin
+      slots[$].p = 0;
+      end_packet();
+    end
+
+    // Lay the slots into the body words
+    index = 0;
+    for (int word = 0; word < 7; word++) begin
+      if (layout[word]) begin
+        void'(prog.fp_pair(slots[index].w[15:0], slots[index].p, slots[index+1].w[15:0],
+                           slots[index+1].p));
+        index += 2;
+      end else begin
+        void'(prog.fp_word({slots[index].w[31:1], slots[index].p}));
+        index++;
+      end
+    end
+    prog.fp_end();
+    header_count++;
+  endfunction
+
+  // Header packets start where no branch is in flight and at a fetch packet boundary
+  function void header_start();
+    while (cycle <= branch_until || prog.here() % 32 != 0) begin
+      place_label();
+      void'(prog.pkt(nop(1)));
+      advance(1);
+    end
+  endfunction
+
   // Let every write land and every branch finish
   function void drain();
     while (cycle <= branch_until) begin

@@ -24,6 +24,8 @@ class random_illegal_test extends fdsp_test;
   int blocks = 40;
   fdsp_rand_gen generator;
   int cause_counts[5];
+  bit header_zero = 0;
+  int header_zero_count = 0;
 
   function new(string test_name, int unsigned test_seed);
     super.new(test_name, test_seed);
@@ -38,7 +40,7 @@ class random_illegal_test extends fdsp_test;
   function void undefined_packet(ref word_t words[$]);
     int dst = any_dst();
     case (rng.range(
-        0, 11
+        0, 13
     ))
       0: words.push_back(raw(4'hF, dst, 3, 4, 0, OPC_ADD, 0, 0));
       1: words.push_back(raw(4'h1, dst, 3, 4, 0, OPC_ADD, 1, 1));
@@ -51,9 +53,35 @@ class random_illegal_test extends fdsp_test;
       8: words.push_back(nop(9));
       9: words.push_back(mvc_to(U_S1, CTL_IFR, dst));
       10: words.push_back(mvc_from(U_S2, 12, dst));
+      11: words.push_back(firs4(U_M1, 2 * rng.range(0, 9), 2 * rng.range(0, 9), dst & ~3, 1'b1));
+      12: words.push_back(firs4a(U_M2, 2 * rng.range(0, 9), 2 * rng.range(0, 9), dst & ~3, 1'b1));
       default: words.push_back(rr(OPC_DMV, U_D1, 3, 4, dst));
     endcase
     if (rng.chance(50)) words.push_back(rk(OPC_ADDK, U_L2, 1, 5, any_dst()));
+  endfunction
+
+  // A fetch packet whose header marks no compact word. Its packet starts at its
+  // first word, or at the last word of the fetch packet before, which chains into it.
+  function void header_zero_packet();
+    bit [31:0] addr;
+    bit [31:0] base;
+    int lead;
+    while (prog.here() % 32 != (rng.chance(50) ? 0 : 28)) void'(prog.pkt(nop(1)));
+    addr = prog.here();
+    lead = int'(addr % 32 != 0);
+    if (lead) begin
+      prog.img.write32(addr, rk(OPC_ADDK, U_L2, 1, 5, any_dst()) | 32'h1);
+      prog.org(addr + 4);
+    end
+    base = prog.here();
+    for (int word = 0; word < 7; word++)
+    prog.img.write32(base + 4 * word, rng.chance(50) ? nop(1) : rk(OPC_ADDK, U_L1, 1, 5, any_dst()));
+    prog.img.write32(base + 28, header(0, rng.range(0, 16383), rng.range(0, 6), rng.range(0, 1),
+                                       rng.range(0, 1)));
+    prog.org(base + 32);
+    expect_exception(addr, 32 + 4 * lead, CAUSE_UNDEFINED);
+    cause_counts[CAUSE_UNDEFINED]++;
+    header_zero_count++;
   endfunction
 
   // Build one illegal packet of the given cause; returns its address
@@ -61,6 +89,10 @@ class random_illegal_test extends fdsp_test;
     word_t words[$];
     bit [31:0] addr;
     int dst = any_dst();
+    if (cause == CAUSE_UNDEFINED && header_zero && rng.chance(60)) begin
+      header_zero_packet();
+      return;
+    end
     case (cause)
       CAUSE_UNDEFINED: undefined_packet(words);
       CAUSE_UNIT: begin
@@ -127,8 +159,9 @@ class random_illegal_test extends fdsp_test;
       void'(prog.pkt(nop(5)));
     end
     $display(
-        "[%s] illegal packets by cause: undefined %0d, unit %0d, cross %0d, collision %0d, return %0d",
-        name, cause_counts[0], cause_counts[1], cause_counts[2], cause_counts[3], cause_counts[4]);
+        "[%s] illegal packets by cause: undefined %0d (%0d headers without compact words), unit %0d, cross %0d, collision %0d, return %0d",
+        name, cause_counts[0], header_zero_count, cause_counts[1], cause_counts[2], cause_counts[3],
+        cause_counts[4]);
     epilogue();
   endfunction
 
