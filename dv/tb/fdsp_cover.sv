@@ -350,6 +350,97 @@ module fdsp_cover
   cp_branch_in_slot_5 :
   cover property (@(posedge clk) disable iff (!rst_n) commit && taken_now && branch_hist_q[4]);
 
+  // Events of the reference model. The monitor hands them over at the rising edge,
+  // so they are taken at the falling edge and covered at the next rising edge.
+  logic [fdsp_ref_pkg::EV_COUNT-1:0] model_events;
+  always_ff @(negedge clk) model_events <= fdsp_ref_pkg::fdsp_check::events;
+
+  // Interrupts against each pipeline state, maskable and NMI
+  cp_irq_slot_1 :
+  cover property (@(posedge clk) disable iff (!rst_n) model_events[fdsp_ref_pkg::EV_SLOT_FIRST + 0]);
+  cp_nmi_slot_1 :
+  cover property (@(posedge clk) disable iff (!rst_n) model_events[fdsp_ref_pkg::EV_SLOT_FIRST + 1]);
+  cp_irq_slot_2 :
+  cover property (@(posedge clk) disable iff (!rst_n) model_events[fdsp_ref_pkg::EV_SLOT_FIRST + 2]);
+  cp_nmi_slot_2 :
+  cover property (@(posedge clk) disable iff (!rst_n) model_events[fdsp_ref_pkg::EV_SLOT_FIRST + 3]);
+  cp_irq_slot_3 :
+  cover property (@(posedge clk) disable iff (!rst_n) model_events[fdsp_ref_pkg::EV_SLOT_FIRST + 4]);
+  cp_nmi_slot_3 :
+  cover property (@(posedge clk) disable iff (!rst_n) model_events[fdsp_ref_pkg::EV_SLOT_FIRST + 5]);
+  cp_irq_slot_4 :
+  cover property (@(posedge clk) disable iff (!rst_n) model_events[fdsp_ref_pkg::EV_SLOT_FIRST + 6]);
+  cp_nmi_slot_4 :
+  cover property (@(posedge clk) disable iff (!rst_n) model_events[fdsp_ref_pkg::EV_SLOT_FIRST + 7]);
+  cp_irq_slot_5 :
+  cover property (@(posedge clk) disable iff (!rst_n) model_events[fdsp_ref_pkg::EV_SLOT_FIRST + 8]);
+  cp_nmi_slot_5 :
+  cover property (@(posedge clk) disable iff (!rst_n) model_events[fdsp_ref_pkg::EV_SLOT_FIRST + 9]);
+  cp_irq_nop :
+  cover property (@(posedge clk) disable iff (!rst_n) model_events[fdsp_ref_pkg::EV_NOP]);
+  cp_nmi_nop :
+  cover property (@(posedge clk) disable iff (!rst_n) model_events[fdsp_ref_pkg::EV_NOP + 1]);
+  cp_irq_return_in_flight :
+  cover property (@(posedge clk) disable iff (!rst_n) model_events[fdsp_ref_pkg::EV_RETURN]);
+  cp_nmi_return_in_flight :
+  cover property (@(posedge clk) disable iff (!rst_n) model_events[fdsp_ref_pkg::EV_RETURN + 1]);
+  cp_irq_stall :
+  cover property (@(posedge clk) disable iff (!rst_n) model_events[fdsp_ref_pkg::EV_STALL]);
+  cp_nmi_stall :
+  cover property (@(posedge clk) disable iff (!rst_n) model_events[fdsp_ref_pkg::EV_STALL + 1]);
+  cp_irq_at_return_target :
+  cover property (@(posedge clk) disable iff (!rst_n) model_events[fdsp_ref_pkg::EV_TARGET]);
+  cp_nmi_at_return_target :
+  cover property (@(posedge clk) disable iff (!rst_n) model_events[fdsp_ref_pkg::EV_TARGET + 1]);
+  cp_irq_at_illegal :
+  cover property (@(posedge clk) disable iff (!rst_n) model_events[fdsp_ref_pkg::EV_ILLEGAL]);
+  cp_nmi_at_illegal :
+  cover property (@(posedge clk) disable iff (!rst_n) model_events[fdsp_ref_pkg::EV_ILLEGAL + 1]);
+
+  // Nested exceptions, returns and reset in mid-run
+  cp_exc_nested :
+  cover property (@(posedge clk) disable iff (!rst_n) model_events[fdsp_ref_pkg::EV_NESTED]);
+  cp_exc_bnrp_slot :
+  cover property (@(posedge clk) disable iff (!rst_n) model_events[fdsp_ref_pkg::EV_EXC_BNRP_SLOT]);
+  cp_exc_in_nmi_handler :
+  cover property (@(posedge clk) disable iff (!rst_n) model_events[fdsp_ref_pkg::EV_EXC_IN_NMI]);
+  cp_nmi_after_exception :
+  cover property (@(posedge clk) disable iff (!rst_n) model_events[fdsp_ref_pkg::EV_NMI_AFTER_EXC]);
+  cp_conflict_bnrp :
+  cover property (@(posedge clk) disable iff (!rst_n) model_events[fdsp_ref_pkg::EV_CONFLICT_BNRP]);
+  cp_conflict_birp :
+  cover property (@(posedge clk) disable iff (!rst_n) model_events[fdsp_ref_pkg::EV_CONFLICT_BIRP]);
+  cp_reset_stores_dropped :
+  cover property (@(posedge clk) disable iff (!rst_n) model_events[fdsp_ref_pkg::EV_RESET_STORES]);
+  cp_reset_loads_in_flight :
+  cover property (@(posedge clk) disable iff (!rst_n) model_events[fdsp_ref_pkg::EV_RESET_LOADS]);
+
+  // .M and binary32 instruction groups
+  cp_m_mpy4 :
+  cover property (@(posedge clk) disable iff (!rst_n) model_events[fdsp_ref_pkg::EV_M_FIRST]);
+  cp_m_mpy8 :
+  cover property (@(posedge clk) disable iff (!rst_n) model_events[fdsp_ref_pkg::EV_M_FIRST + 1]);
+  cp_m_dotp :
+  cover property (@(posedge clk) disable iff (!rst_n) model_events[fdsp_ref_pkg::EV_M_FIRST + 2]);
+  cp_m_firs :
+  cover property (@(posedge clk) disable iff (!rst_n) model_events[fdsp_ref_pkg::EV_M_FIRST + 3]);
+  cp_m_complex :
+  cover property (@(posedge clk) disable iff (!rst_n) model_events[fdsp_ref_pkg::EV_M_FIRST + 4]);
+  cp_m_matrix :
+  cover property (@(posedge clk) disable iff (!rst_n) model_events[fdsp_ref_pkg::EV_M_FIRST + 5]);
+  cp_m_mpy32 :
+  cover property (@(posedge clk) disable iff (!rst_n) model_events[fdsp_ref_pkg::EV_M_FIRST + 6]);
+  cp_m_float :
+  cover property (@(posedge clk) disable iff (!rst_n) model_events[fdsp_ref_pkg::EV_M_FIRST + 7]);
+  cp_m_accumulate :
+  cover property (@(posedge clk) disable iff (!rst_n) model_events[fdsp_ref_pkg::EV_M_ACCUMULATE]);
+  cp_fp_add :
+  cover property (@(posedge clk) disable iff (!rst_n) model_events[fdsp_ref_pkg::EV_FP_ADD]);
+  cp_fp_intsp :
+  cover property (@(posedge clk) disable iff (!rst_n) model_events[fdsp_ref_pkg::EV_FP_INTSP]);
+  cp_fp_spint :
+  cover property (@(posedge clk) disable iff (!rst_n) model_events[fdsp_ref_pkg::EV_FP_SPINT]);
+
 endmodule
 
 bind fdsp_cluster fdsp_cover u_cover (

@@ -287,6 +287,7 @@ module fdsp_monitor
     bit [31:0] edges;
     int dropped;
     clock_count++;
+    fdsp_check::events = 0;
     if (!rst_n) begin
       // Stores not transferred by now never reach the memory
       if (model != null && !in_reset) begin
@@ -303,13 +304,19 @@ module fdsp_monitor
           model.begin_cycle();
           check_writes();
           check_issue();
-        end else if (stall !== 1'b1) mismatch("stall is unknown");
+          model.stalled = 0;
+        end else if (stall === 1'b1) model.stalled = 1;
+        else mismatch("stall is unknown");
         if (da_req && da_gnt && da_we) check_store(0, da_addr, da_be, da_wdata);
         if (db_req && db_gnt && db_we) check_store(1, db_addr, db_be, db_wdata);
         edges = 0;
         edges[NUM_IRQ+3:4] = irq & ~irq_last;
         edges[1] = nmi & ~nmi_last;
         model.irq_edges(edges);
+
+        // Hand the cover events of this clock over
+        fdsp_check::events = model.events;
+        model.events = 0;
       end
     end
     irq_last <= irq;

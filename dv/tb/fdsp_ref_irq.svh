@@ -20,8 +20,8 @@
     endfunction
 
     // Highest-priority interrupt that status (a CSR value) lets through
-    function int irq_pick(bit [31:0] status);
-      if (irq_return_in_flight() || !status[2]) return -1;
+    function int irq_pick(bit [31:0] status, bit ignore_return = 0);
+      if (!ignore_return && irq_return_in_flight() || !status[2]) return -1;
       if (ifr[1]) return 1;
       if (!status[0]) return -1;
       for (int vector = 4; vector <= 15; vector++) if (ifr[vector] && ier[vector]) return vector;
@@ -40,6 +40,15 @@
 
     function void irq_recognize();
       irq_vector = irq_pick(irq_status());
+      if (irq_vector < 0 && irq_return_in_flight()) irq_hold(held_by_return, 1);
+      else if (irq_vector < 0) held_by_return = '{0, 0};
+    endfunction
+
+    // Note an interrupt that would be recognized but for a NOP or a return in flight
+    function void irq_hold(ref bit held[2], input bit ignore_return = 0);
+      int vector;
+      vector = irq_pick(irq_status(), ignore_return);
+      if (vector >= 0) held[vector == 1] = 1'b1;
     endfunction
 
     // A packet in E1 of this cycle is a boundary
@@ -79,6 +88,7 @@
     // Take the interrupt at the packet of this cycle
     function void run_interrupt(int vector);
       int k;
+      int nmi;
       bit [31:0] status;
       bit [31:0] targets[5];
       bit [31:0] addr;
@@ -91,6 +101,22 @@
       if (pending_hw[i].num != HW_GIE_RESTORE && pending_hw[i].num != HW_NMIE_SET)
         keep_hw.push_back(pending_hw[i]);
       pending_hw = keep_hw;
+
+      // Note the state the interrupt meets for the cover points
+      nmi = vector == 1;
+      foreach (queue[i]) begin
+        k = queue[i].due - cycle;
+        if (k >= 1 && k <= 5) events[EV_SLOT_FIRST+2*(5-k)+nmi] = 1'b1;
+      end
+      if (held_by_nop[nmi]) events[EV_NOP+nmi] = 1'b1;
+      if (held_by_return[nmi]) events[EV_RETURN+nmi] = 1'b1;
+      if (stalled) events[EV_STALL+nmi] = 1'b1;
+      if (restore_kind >= 0) events[EV_TARGET+nmi] = 1'b1;
+      if (expected != EXP_NOP && expected_cause != EXC_NONE) events[EV_ILLEGAL+nmi] = 1'b1;
+      if (nmi && restore_kind == KIND_NRP && restored_owner == 2) events[EV_NMI_AFTER_EXC] = 1'b1;
+      held_by_nop = '{0, 0};
+      held_by_return = '{0, 0};
+      if (nmi) nrp_owner = 1;
 
       // Save the branches in flight relative to this packet
       addr = expected_addr & 32'hFFFF_FFFE;

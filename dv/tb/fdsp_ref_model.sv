@@ -43,6 +43,29 @@ package fdsp_ref_pkg;
   localparam int KIND_IRP = 1;
   localparam int KIND_NRP = 2;
 
+  // Events for the cover points, one bit each. Interrupt events come as a pair,
+  // maskable first and NMI at the next index.
+  localparam int EV_SLOT_FIRST = 0;  // delay slots 1 to 5, pairs 0 to 9
+  localparam int EV_NOP = 10;  // held by a multi-cycle NOP
+  localparam int EV_RETURN = 12;  // held by a return in flight
+  localparam int EV_STALL = 14;  // stall cycles before the boundary
+  localparam int EV_TARGET = 16;  // at a return's target packet
+  localparam int EV_ILLEGAL = 18;  // at an illegal packet
+  localparam int EV_NESTED = 20;
+  localparam int EV_EXC_BNRP_SLOT = 21;
+  localparam int EV_EXC_IN_NMI = 22;
+  localparam int EV_NMI_AFTER_EXC = 23;
+  localparam int EV_CONFLICT_BNRP = 24;
+  localparam int EV_CONFLICT_BIRP = 25;
+  localparam int EV_RESET_STORES = 26;
+  localparam int EV_RESET_LOADS = 27;
+  localparam int EV_M_FIRST = 28;  // .M groups, 28 to 35
+  localparam int EV_M_ACCUMULATE = 36;
+  localparam int EV_FP_ADD = 37;
+  localparam int EV_FP_INTSP = 38;
+  localparam int EV_FP_SPINT = 39;
+  localparam int EV_COUNT = 40;
+
   // Hardware updates of CSR held in the control queue
   localparam int HW_GIE_RESTORE = 100;
   localparam int HW_NMIE_SET = 101;
@@ -316,6 +339,26 @@ package fdsp_ref_pkg;
     return w;
   endfunction
 
+  // Cover event of an .M or binary32 instruction group, -1 for none
+  function automatic int group_event(decoded_t d);
+    if (d.cls == CL_FP) begin
+      if (d.op == OP_INTSP) return EV_FP_INTSP;
+      if (d.op == OP_SPINT) return EV_FP_SPINT;
+      return EV_FP_ADD;
+    end
+    if (d.cls != CL_MUL) return -1;
+    case (d.op >> 3)
+      0: return EV_M_FIRST;  // MPY4, MPYU4, MPYSU4
+      1: return EV_M_FIRST + 1;  // MPYR8, MPYUR8, MPYL8
+      2: return EV_M_FIRST + 2;  // DOTP4, DOTP4A
+      3: return EV_M_FIRST + 3;  // FIRS4, FIRS4A
+      4: return EV_M_FIRST + 4;  // CMPY2, CMPYR4, CMPYR4C
+      5: return EV_M_FIRST + 5;  // CMATMPY, CMATMPYA, CMATMPYR
+      6: return EV_M_FIRST + 6;  // MPY32L4, MPY32RH4, MPY32F2, MPY32UF2
+      default: return EV_M_FIRST + 7;  // FMPY4, FCMPY
+    endcase
+  endfunction
+
   // ---------------------------------------------------------------------------
   // The model
   // ---------------------------------------------------------------------------
@@ -368,6 +411,17 @@ package fdsp_ref_pkg;
     int exceptions;
     int last_cause;
     int stores_dropped;
+
+    // Cover events since the monitor last took them, and the state behind them
+    bit [EV_COUNT-1:0] events;
+    bit [EV_COUNT-1:0] fx_events;
+    bit stalled;
+    bit held_by_nop[2];
+    bit held_by_return[2];
+    int nrp_owner;
+    int restored_owner;
+    int load_lands[$];
+    int fx_loads;
     bit trace;
     fdsp_ref_mul mul = new();
 
@@ -403,6 +457,12 @@ package fdsp_ref_pkg;
       stores[0].delete();
       stores[1].delete();
       store_order = 0;
+      stalled = 0;
+      held_by_nop = '{0, 0};
+      held_by_return = '{0, 0};
+      nrp_owner = 0;
+      restored_owner = 0;
+      load_lands.delete();
       edge_flags = 0;
       cycle = 0;
       waiting = 1;
@@ -647,12 +707,15 @@ package fdsp_ref_pkg;
         restore_queue(irqs, irqt);
         pending_hw.push_back('{cycle + 1, HW_GIE_RESTORE, {31'd0, csr[1]}});
       end else if (restore_kind == KIND_NRP) begin
+        restored_owner = nrp_owner;
+        nrp_owner = 0;
         restore_queue(nrqs, nrqt);
         pending_hw.push_back('{cycle + 1, HW_NMIE_SET, 32'd1});
       end
 
       if (nop_left > 0) begin
         expected = EXP_NOP;
+        irq_hold(held_by_nop);
         return;
       end
 
@@ -975,6 +1038,7 @@ package fdsp_ref_pkg;
           default: ;
         endcase
         add_write(cycle + 5, d.side, d.dst, (size == 8) ? WIDTH_64 : WIDTH_32, value);
+        fx_loads++;
       end
     endfunction
 
@@ -1039,6 +1103,8 @@ package fdsp_ref_pkg;
         CL_MUL: mul.issue(this, d);
         default: mem_access(d);
       endcase
+      if (group_event(d) >= 0) fx_events[group_event(d)] = 1'b1;
+      if (d.cls == CL_MUL && m_accumulates(d.op)) fx_events[EV_M_ACCUMULATE] = 1'b1;
     endfunction
 
     // Full check of the packet of this cycle; effects are left in fx_*
@@ -1055,6 +1121,8 @@ package fdsp_ref_pkg;
       fx_satf = 0;
       fx_fp_flags = 0;
       fx_nop  = 1;
+      fx_events = 0;
+      fx_loads = 0;
 
       cause   = static_cause();
       if (cause != EXC_NONE) return cause;
@@ -1128,6 +1196,10 @@ package fdsp_ref_pkg;
       for (int i = 0; i < fx_stores[1].size(); i++) stores[1].push_back(fx_stores[1][i]);
       if (fx_satf) pending_hw.push_back('{cycle + 1, CTL_LMR, 32'h2});
       mul.commit(this);
+      events |= fx_events;
+      while (load_lands.size() > 0 && load_lands[0] <= cycle) void'(load_lands.pop_front());
+      repeat (fx_loads) load_lands.push_back(cycle + 5);
+      held_by_nop = '{0, 0};
       if (fx_fp_flags != 0) pending_hw.push_back('{cycle + 4, CTL_FPCR, {24'd0, fx_fp_flags, 4'd0}});
       nop_left = fx_nop - 1;
       dp_fp = pkt_next_fp;
@@ -1163,6 +1235,19 @@ package fdsp_ref_pkg;
       nmie = csr[2];
       efr[cause] = 1'b1;
       if (!nmie) efr[30] = 1'b1;
+      if (!nmie) events[EV_NESTED] = 1'b1;
+      if (nrp_owner == 1) events[EV_EXC_IN_NMI] = 1'b1;
+      foreach (queue[i]) begin
+        if (queue[i].due > cycle && queue[i].kind == KIND_NRP) begin
+          events[EV_EXC_BNRP_SLOT] = 1'b1;
+          if (cause == EXC_RETURN) events[EV_CONFLICT_BNRP] = 1'b1;
+        end
+        if (queue[i].due > cycle && queue[i].kind == KIND_IRP && cause == EXC_RETURN)
+          events[EV_CONFLICT_BIRP] = 1'b1;
+      end
+      nrp_owner = 2;
+      held_by_nop = '{0, 0};
+      held_by_return = '{0, 0};
       nrp  = pkt_slots[0].addr & 32'hFFFF_FFFE;
       nrqs = 0;
       foreach (nrqt[i]) nrqt[i] = 0;
@@ -1200,6 +1285,8 @@ package fdsp_ref_pkg;
       if (left[i].be[b]) dmem.write8({left[i].addr, 3'(b)}, left[i].old[8*b+:8]);
       dropped = left.size();
       stores_dropped += dropped;
+      if (dropped > 0) events[EV_RESET_STORES] = 1'b1;
+      foreach (load_lands[i]) if (load_lands[i] > cycle) events[EV_RESET_LOADS] = 1'b1;
       stores[0].delete();
       stores[1].delete();
       if (trace && dropped > 0) $display("model: %0d store transfers dropped by reset", dropped);
@@ -1251,6 +1338,8 @@ package fdsp_ref_pkg;
     static int writes_checked = 0;
     static int stores_checked = 0;
     static int packets_checked = 0;
+    // Cover events of the last clock, for the cover points
+    static bit [EV_COUNT-1:0] events = 0;
     // Set by a test that plants a fault: mismatches are printed, not raised
     static bit planted = 0;
 

@@ -37,6 +37,12 @@ class fdsp_rand_gen;
   bit guard[int][longint];
   int m_count = 0;
 
+  // Last accumulating instruction of each side, which the next packet may chain onto
+  int chain_op[2] = '{-1, -1};
+  int chain_dst[2];
+  longint chain_cycle[2];
+  int chain_count = 0;
+
   // Per-packet state
   bit packet_writes[int][longint];
   bit cross_used[2];
@@ -529,6 +535,23 @@ class fdsp_rand_gen;
       end
       default: ;
     endcase
+    // Chain onto the accumulating instruction of the packet before, same quad
+    if (chain_op[side] >= 0 && chain_cycle[side] == cycle - 1 && rng.chance(60)) begin
+      op = chain_op[side];
+      src1_count = op == OPC_FIRS4A ? 2 : 4;
+      src2_count = op == OPC_DOTP4A ? 4 : 2;
+      dst_count = 4;
+      if (!claim(side, chain_dst[side], 4, 4)) return 0;
+      for (int index = 0; index < 4; index++)
+      for (int after = 1; after <= 2; after++)
+      guard[register_id(side, chain_dst[side]+index)][cycle+after] = 1;
+      w = rr(op, u, aligned(src1_count), aligned(src2_count), chain_dst[side], 1'b0, predicate());
+      chain_cycle[side] = cycle;
+      chain_count++;
+      m_count++;
+      return 1;
+    end
+
     accumulating = op == OPC_DOTP4A || op == OPC_FIRS4A || op == OPC_CMATMPYA;
     dst = writable(dst_count);
     if (!claim(side, dst, dst_count, 4)) return 0;
@@ -539,6 +562,11 @@ class fdsp_rand_gen;
       for (int index = 0; index < 4; index++)
       for (int after = 1; after <= 2; after++) guard[register_id(side, dst+index)][cycle+after] = 1;
     w = rr(op, u, aligned(src1_count), aligned(src2_count), dst, x, cond);
+    if (accumulating) begin
+      chain_op[side] = op;
+      chain_dst[side] = dst;
+      chain_cycle[side] = cycle;
+    end
     m_count++;
     return 1;
   endfunction

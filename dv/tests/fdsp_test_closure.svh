@@ -94,9 +94,9 @@ class irq_random_mixed_test extends fdsp_irq_test;
     end
     generator.drain();
     $display(
-        "[%s] %0d packets, %0d instructions, %0d .M, %0d binary32, %0d circular, %0d AMR writes, %0d header runs",
-        name, packets, generator.instruction_count, generator.m_count, generator.fp_count,
-        generator.circular_count, generator.amr_count, headers);
+        "[%s] %0d packets, %0d instructions, %0d .M (%0d chained), %0d binary32, %0d circular, %0d AMR writes, %0d header runs",
+        name, packets, generator.instruction_count, generator.m_count, generator.chain_count,
+        generator.fp_count, generator.circular_count, generator.amr_count, headers);
     irq_epilogue();
   endfunction
 endclass

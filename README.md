@@ -136,11 +136,16 @@ its reason.
 - The 64-tap FIR kernel does not follow the plan's schedule, which needs more pair loads than
   the .D units have slots with the FIR window as specified. It runs two output groups per side
   instead.
-- The reference model accepts an interrupt taken at a return's target packet or at the packet
-  after it, although the specification now fixes it at the target packet. It keeps its data
-  memory across a reset in mid-run, so stores in flight at reset are not checked, and it does not
-  model EFR bit 31 (the register-file checker covers that bit).
-- `random_illegal` does not draw FIRS4 or FIRS4A with x = 1; `firs4_cross` covers that case.
+- `top_random_illegal_header_s1` to `_s3` fail (listed in `dv/known_failures.txt`): a fetch
+  packet whose header has layout field 0 is expanded as seven 32-bit body words, and its packets
+  issue. The specification makes each of its eight slots an undefined encoding.
+- The reference model sets EFR bit 31 only when two of its own writes land on one register,
+  which legal programs never do. A double write by the design is reported by the monitor as an
+  unexpected register write, so no test sees the bit set by hardware.
+- The cover points of interrupts against pipeline states are taken from the reference model's
+  view: "stall" means stall cycles right before the boundary packet, "multi-cycle NOP" an
+  interrupt that was held by a NOP's empty cycles, and "return in flight" one that was held by a
+  B IRP or B NRP in flight.
 - The formal proofs leave out the fetch unit and pipeline control, and prove the side-A units
   only; side B is checked by the same properties in simulation.
 - `make coverage` excludes 86 points, listed with reasons in `dv/coverage_waivers.txt`, most of
