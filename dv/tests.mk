@@ -543,3 +543,7 @@ TESTS += top_efr_internal
 TOP_top_efr_internal = fdsp_tb_top
 FILES_top_efr_internal = dv/tb/fdsp_tb.f
 ARGS_top_efr_internal = +TEST=efr_internal
+TESTS += top_irq_return_in_flight
+TOP_top_irq_return_in_flight = fdsp_tb_top
+FILES_top_irq_return_in_flight = dv/tb/fdsp_tb.f
+ARGS_top_irq_return_in_flight = +TEST=irq_return_in_flight

@@ -441,6 +441,34 @@ module fdsp_cover
   cp_fp_spint :
   cover property (@(posedge clk) disable iff (!rst_n) model_events[fdsp_ref_pkg::EV_FP_SPINT]);
 
+  // Each interrupt taken
+  cp_vector_nmi :
+  cover property (@(posedge clk) disable iff (!rst_n) model_events[fdsp_ref_pkg::EV_VECTOR_FIRST]);
+  cp_vector_int4 :
+  cover property (@(posedge clk) disable iff (!rst_n) model_events[fdsp_ref_pkg::EV_VECTOR_FIRST + 1]);
+  cp_vector_int5 :
+  cover property (@(posedge clk) disable iff (!rst_n) model_events[fdsp_ref_pkg::EV_VECTOR_FIRST + 2]);
+  cp_vector_int6 :
+  cover property (@(posedge clk) disable iff (!rst_n) model_events[fdsp_ref_pkg::EV_VECTOR_FIRST + 3]);
+  cp_vector_int7 :
+  cover property (@(posedge clk) disable iff (!rst_n) model_events[fdsp_ref_pkg::EV_VECTOR_FIRST + 4]);
+  cp_vector_int8 :
+  cover property (@(posedge clk) disable iff (!rst_n) model_events[fdsp_ref_pkg::EV_VECTOR_FIRST + 5]);
+  cp_vector_int9 :
+  cover property (@(posedge clk) disable iff (!rst_n) model_events[fdsp_ref_pkg::EV_VECTOR_FIRST + 6]);
+  cp_vector_int10 :
+  cover property (@(posedge clk) disable iff (!rst_n) model_events[fdsp_ref_pkg::EV_VECTOR_FIRST + 7]);
+  cp_vector_int11 :
+  cover property (@(posedge clk) disable iff (!rst_n) model_events[fdsp_ref_pkg::EV_VECTOR_FIRST + 8]);
+  cp_vector_int12 :
+  cover property (@(posedge clk) disable iff (!rst_n) model_events[fdsp_ref_pkg::EV_VECTOR_FIRST + 9]);
+  cp_vector_int13 :
+  cover property (@(posedge clk) disable iff (!rst_n) model_events[fdsp_ref_pkg::EV_VECTOR_FIRST + 10]);
+  cp_vector_int14 :
+  cover property (@(posedge clk) disable iff (!rst_n) model_events[fdsp_ref_pkg::EV_VECTOR_FIRST + 11]);
+  cp_vector_int15 :
+  cover property (@(posedge clk) disable iff (!rst_n) model_events[fdsp_ref_pkg::EV_VECTOR_FIRST + 12]);
+
 endmodule
 
 bind fdsp_cluster fdsp_cover u_cover (

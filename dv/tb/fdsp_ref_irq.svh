@@ -104,6 +104,7 @@
 
       // Note the state the interrupt meets for the cover points
       nmi = vector == 1;
+      events[EV_VECTOR_FIRST+(nmi ? 0 : vector-3)] = 1'b1;
       foreach (queue[i]) begin
         k = queue[i].due - cycle;
         if (k >= 1 && k <= 5) events[EV_SLOT_FIRST+2*(5-k)+nmi] = 1'b1;

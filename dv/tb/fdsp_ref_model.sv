@@ -64,7 +64,8 @@ package fdsp_ref_pkg;
   localparam int EV_FP_ADD = 37;
   localparam int EV_FP_INTSP = 38;
   localparam int EV_FP_SPINT = 39;
-  localparam int EV_COUNT = 40;
+  localparam int EV_VECTOR_FIRST = 40;  // NMI, then INT4 to INT15
+  localparam int EV_COUNT = 53;
 
   // Hardware updates of CSR held in the control queue
   localparam int HW_GIE_RESTORE = 100;

@@ -406,6 +406,61 @@ class irq_return_target_test extends fdsp_closure_test;
   endfunction
 endclass
 
+// Interrupts held while a B IRP or B NRP, used here as a jump to the next packet, is in
+// flight, and NMI edges that land in each delay slot of a branch
+class irq_return_in_flight_test extends fdsp_closure_test;
+  function new(string test_name, int unsigned test_seed);
+    super.new(test_name, test_seed);
+    record_exceptions = 1'b0;
+    fetch_profile = WAIT_ZERO;
+    data_profile = WAIT_ZERO;
+    start_ier = 32'h10;
+    start_csr = NMIE | PGIE | GIE;
+    min_interrupts = 9;
+  endfunction
+
+  virtual function void build();
+    bit [31:0] start;
+    bit [31:0] anchor;
+    bit [31:0] target;
+    irq_prologue();
+    constant(U_S2, VALUE, 32'h10);
+    void'(prog.pkt(rr(OPC_SUB, U_L1, 10, 10, 10)));
+
+    // INT4 and NMI against B IRP and B NRP; the return's target is its fall-through packet
+    for (int round = 0; round < 4; round++) begin
+      bit use_nrp = round >= 2;
+      bit use_nmi = round % 2 == 1;
+      start = prog.here();
+      target = start + 32'd36;
+      constant(U_S1, 21, target);
+      void'(prog.pkt(mvc_to(U_S1, use_nrp ? CTL_NRP : CTL_IRP, 21)));
+      void'(prog.pkt(use_nrp ? bnrp(U_S2) : birp(U_S2)));
+      if (use_nmi) begin
+        anchor = prog.pkt(nop(1));
+        edge_at(anchor, 1, 13'(1 << NMI_LINE));
+      end else void'(prog.pkt(mvc_to(U_S2, CTL_ISR, VALUE)));
+      for (int slot = 2; slot <= 5; slot++) void'(prog.pkt(nop(1)));
+      if (prog.here() != target) $error("%s: return target placed at %h", name, prog.here());
+      void'(prog.pkt(rk(OPC_ADDK, U_L1, 1, 10, 10)));
+    end
+
+    // NMI edges one to five clocks after a taken branch issues
+    for (int delay = 1; delay <= 5; delay++) begin
+      prog.add_b(U_S1, $sformatf("nmi_slot_%0d", delay));
+      anchor = prog.endp();
+      edge_at(anchor, delay, 13'(1 << NMI_LINE));
+      for (int slot = 1; slot <= 5; slot++) void'(prog.pkt(rk(OPC_ADDK, U_L2, 1, 10, 10)));
+      void'(prog.pkt(mvk(U_S1, 16'hBAD, 18)));
+      prog.label($sformatf("nmi_slot_%0d", delay));
+      void'(prog.pkt(rk(OPC_ADDK, U_L1, 1, 10, 10)));
+    end
+    void'(prog.pkt(nop(1)));
+    result(10, "return targets and branch targets reached", 32'd9);
+    irq_epilogue();
+  endfunction
+endclass
+
 // EFR bit 31 is written and read by MVC, stays set as a sticky bit and raises no exception
 class efr_internal_test extends fdsp_closure_test;
   function new(string test_name, int unsigned test_seed);
@@ -545,6 +600,10 @@ function automatic fdsp_test create_closure_test(string name, int unsigned seed)
     end
     "irq_return_target": begin
       irq_return_target_test created = new(name, seed);
+      test = created;
+    end
+    "irq_return_in_flight": begin
+      irq_return_in_flight_test created = new(name, seed);
       test = created;
     end
     "efr_internal": begin
