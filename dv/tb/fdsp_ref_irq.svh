@@ -28,8 +28,8 @@
       return -1;
     endfunction
 
-    // Called at the end of begin_cycle(). Recognition at a return's target packet
-    // already sees the GIE or NMIE that the return restores there.
+    // CSR as recognition sees it. A return's target packet already sees the GIE or
+    // NMIE that the return restores there.
     function bit [31:0] irq_status();
       bit [31:0] restored;
       restored = csr;
@@ -38,6 +38,7 @@
       return restored;
     endfunction
 
+    // Called at the end of begin_cycle()
     function void irq_recognize();
       irq_vector = irq_pick(irq_status());
       if (irq_vector < 0 && irq_return_in_flight()) irq_hold(held_by_return, 1);

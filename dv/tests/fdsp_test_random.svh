@@ -26,6 +26,7 @@ class random_illegal_test extends fdsp_test;
   int cause_counts[5];
   bit header_zero = 0;
   int header_zero_count = 0;
+  int undefined_count = 0;
 
   function new(string test_name, int unsigned test_seed);
     super.new(test_name, test_seed);
@@ -36,12 +37,13 @@ class random_illegal_test extends fdsp_test;
     return rng.range(0, 19);
   endfunction
 
-  // An undefined encoding, one of several kinds
+  // An undefined encoding, one of several kinds; the first two are FIRS4 and FIRS4A
+  // with x = 1, so that every seed draws them
   function void undefined_packet(ref word_t words[$]);
     int dst = any_dst();
-    case (rng.range(
-        0, 13
-    ))
+    int kind = undefined_count < 2 ? 11 + undefined_count : rng.range(0, 13);
+    undefined_count++;
+    case (kind)
       0: words.push_back(raw(4'hF, dst, 3, 4, 0, OPC_ADD, 0, 0));
       1: words.push_back(raw(4'h1, dst, 3, 4, 0, OPC_ADD, 1, 1));
       2: words.push_back(lane(OPC_ADDV, 8, U_L1, 2, 4, dst & ~1) + word_t'(3 << 4));
