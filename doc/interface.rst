@@ -332,8 +332,9 @@ the body. Otherwise all eight words are 32-bit instructions.
 
 A header whose layout field is 0 marks no compact word, and it is an
 undefined encoding. The fetch packet then gives eight slots, each an undefined
-encoding with its p-bit set, so an execute packet that reaches into it raises
-the undefined-encoding exception.
+encoding with its p-bit set, at the addresses of words 0 to 7, so an execute
+packet that reaches into it raises the undefined-encoding exception, and so
+does a branch to any of its words, the header word included.
 
 Slots are taken in address order. A word with its layout bit set gives two
 slots, the low half first at address base + 4\ *i*, then the high half at base
@@ -1219,6 +1220,9 @@ Writes that meet in one cycle:
   same cycle.
 * A sticky bit (LMR.SATF, FPCR flags, EFR causes and bit 31, IFR flags) takes the MVC
   value ORed with the flags that land in the same cycle.
+* An interrupt edge setting a flag wins over an ICR clear or an entry clear
+  of that flag in the same cycle. ISR and ICR written in one packet for the
+  same flag leave it set.
 
 LMR.SATF and the FPCR flags are ORed into their register from flops that
 register the unit's flags with its result, so a flag lands one cycle after the
@@ -1227,9 +1231,6 @@ result of the instruction that raised it. For an instruction issued in cycle
 flag, and one issued in *t+L* or earlier reads the old value. An MVC write of
 the register issued in *t+L* or earlier is ORed with the flag, so the flag
 stays set; one issued in *t+L+1* or later replaces it.
-* An interrupt edge setting a flag wins over an ICR clear or an entry clear
-  of that flag in the same cycle. ISR and ICR written in one packet for the
-  same flag leave it set.
 
 Exceptions and interrupts
 =========================
