@@ -47,6 +47,9 @@ package fdsp_ref_pkg;
   localparam int HW_GIE_RESTORE = 100;
   localparam int HW_NMIE_SET = 101;
 
+  // LMR.SATF and the FPCR flags land one issue cycle after the result that raised them
+  localparam int FLAG_LAG = 1;
+
   localparam int WIDTH_32 = 0;
   localparam int WIDTH_64 = 1;
   localparam int WIDTH_128 = 2;
@@ -1091,9 +1094,10 @@ package fdsp_ref_pkg;
       foreach (fx_mem_addr[i]) dmem.write8(fx_mem_addr[i], fx_mem_byte[i]);
       for (int i = 0; i < fx_stores[0].size(); i++) stores[0].push_back(fx_stores[0][i]);
       for (int i = 0; i < fx_stores[1].size(); i++) stores[1].push_back(fx_stores[1][i]);
-      if (fx_satf) pending_hw.push_back('{cycle + 1, CTL_LMR, 32'h2});
+      if (fx_satf) pending_hw.push_back('{cycle + 1 + FLAG_LAG, CTL_LMR, 32'h2});
       mul.commit(this);
-      if (fx_fp_flags != 0) pending_hw.push_back('{cycle + 4, CTL_FPCR, {24'd0, fx_fp_flags, 4'd0}});
+      if (fx_fp_flags != 0)
+        pending_hw.push_back('{cycle + 4 + FLAG_LAG, CTL_FPCR, {24'd0, fx_fp_flags, 4'd0}});
       nop_left = fx_nop - 1;
       dp_fp = pkt_next_fp;
       dp_index = pkt_next_index;

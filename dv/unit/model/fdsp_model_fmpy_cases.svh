@@ -13,7 +13,7 @@
 
   // Run one FMPY4 or FCMPY from cycle 0 with FPCR holding mode: src1 in 4, src2
   // in 8 (the other side when over_cross is set), dst in 12. FPCR is read by the
-  // packets of cycles 3 and 4, the first lane of dst by those of cycles 3 and 4.
+  // packets of cycles 4 and 5, the first lane of dst by those of cycles 3 and 4.
   function automatic void run_fp_m(int op, bit side_b, bit over_cross, int mode, bit [127:0] src1,
                                    bit [127:0] src2, output bit [127:0] result,
                                    output bit [31:0] fpcr_before, output bit [31:0] fpcr_after,
@@ -28,9 +28,10 @@
     fresh();
     void'(prog.pkt(rr(op, m_unit, 4, 8, 12, over_cross)));
     void'(prog.pkt(nop(2)));
-    void'(prog.pkt(mvc_from(s_unit, CTL_FPCR, 20), rr(OPC_MV, l_unit, 0, 12, 22)));
-    void'(prog.pkt(mvc_from(s_unit, CTL_FPCR, 21), rr(OPC_MV, l_unit, 0, 12, 23)));
-    void'(prog.pkt(nop(2)));
+    void'(prog.pkt(rr(OPC_MV, l_unit, 0, 12, 22)));
+    void'(prog.pkt(mvc_from(s_unit, CTL_FPCR, 20), rr(OPC_MV, l_unit, 0, 12, 23)));
+    void'(prog.pkt(mvc_from(s_unit, CTL_FPCR, 21)));
+    void'(prog.pkt(nop(1)));
     park("park");
     start();
     set_regs(side_b, 4, 4, src1);
@@ -140,13 +141,14 @@
     void'(prog.pkt(fmpy4(U_M2, 4, 8, 12)));
     void'(prog.pkt(mvc_from(U_S1, CTL_FPCR, 20)));
     void'(prog.pkt(mvc_from(U_S1, CTL_FPCR, 21), rr(OPC_MV, U_L1, 0, 12, 23)));
+    void'(prog.pkt(mvc_from(U_S1, CTL_FPCR, 27)));
 
-    // Cycle 5: the flags of cycle 1 are read, and an MVC clear lands with those of cycle 2
+    // Cycle 6: the flags of cycle 1 are read, and an MVC clear lands with those of cycle 2
     void'(prog.pkt(mvc_from(U_S1, CTL_FPCR, 22), mvc_to(U_S2, CTL_FPCR, 2),
                    rr(OPC_MV, U_L1, 0, 12, 24)));
     void'(prog.pkt(mvc_from(U_S1, CTL_FPCR, 25)));
 
-    // Cycle 7: a false predicate raises no flag and writes nothing
+    // Cycle 8: a false predicate raises no flag and writes nothing
     void'(prog.pkt(mvc_to(U_S2, CTL_FPCR, 2)));
     void'(prog.pkt(fmpy4(U_M1, 4, 8, 16, 1'b0, C_A0)));
     void'(prog.pkt(nop(3)));
@@ -164,18 +166,19 @@
     end
     model.regs[0][0] = 0;
     model.regs[1][2] = 0;
-    run_to(14);
+    run_to(15);
     expect_quad("FMPY4 to nearest even", get_regs(A, 12, 4),
                  {32'h7F80_0000, 32'h8000_0000, 32'h0040_0000, 32'h3FC0_0002});
     expect_quad("FMPY4 toward zero after the MVC", get_regs(B, 12, 4),
                  {32'h7F7F_FFFF, 32'h8000_0000, 32'h0040_0000, 32'h3FC0_0001});
     expect_value("FPCR two cycles after issue", model.get(A, 20), 'h01);
     expect_value("FPCR three cycles after issue", model.get(A, 21), 'h01);
-    expect_value("FPCR with overflow and inexact four cycles after issue", model.get(A, 22),
+    expect_value("FPCR four cycles after issue", model.get(A, 27), 'h01);
+    expect_value("FPCR with overflow and inexact five cycles after issue", model.get(A, 22),
                  'hA1);
     expect_value("MVC clear ORed with the landing flags", model.get(A, 25), 'hA0);
     expect_value("issued 3 later reads the old lane", model.get(A, 23), FMPY_OLD);
-    expect_value("issued 4 later reads the product", model.get(A, 24), 'h3FC0_0002);
+    expect_value("issued 5 later reads the product", model.get(A, 24), 'h3FC0_0002);
     expect_value("no flag from a false predicate", model.get(A, 26), 'h00);
     expect_quad("no write from a false predicate", get_regs(A, 16, 4), {4{FMPY_OLD}});
     expect_value("no exception", model.exceptions, 0);

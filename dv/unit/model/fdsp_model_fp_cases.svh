@@ -78,17 +78,17 @@
     void'(prog.pkt(mvc_from(U_S1, CTL_FPCR, 14)));
     void'(prog.pkt(mvc_from(U_S1, CTL_FPCR, 15), rr(OPC_MV, U_L1, 0, 10, 16)));
 
-    // Cycle 12: conversions toward zero
-    void'(prog.pkt(mvc_to(U_S2, CTL_FPCR, 2)));
+    // Cycle 12: the flags land, then conversions toward zero
+    void'(prog.pkt(mvc_to(U_S2, CTL_FPCR, 2), mvc_from(U_S1, CTL_FPCR, 24)));
     void'(prog.pkt(spint(U_S1, 9, 17), intsp(U_L2, 8, 18)));
     void'(prog.pkt(mvk(U_S2, 0, 19)));
-    void'(prog.pkt(nop(1)));
+    void'(prog.pkt(nop(2)));
 
-    // Cycle 16: an MVC that clears FPCR lands with the inexact flag, which stays
+    // Cycle 17: an MVC that clears FPCR lands with the inexact flag, which stays
     void'(prog.pkt(mvc_to(U_S2, CTL_FPCR, 19)));
     void'(prog.pkt(mvc_from(U_S1, CTL_FPCR, 20)));
 
-    // Cycle 18: 1 - 1 and 3 - 3 toward negative are -0
+    // Cycle 19: 1 - 1 and 3 - 3 toward negative are -0
     void'(prog.pkt(mvk(U_S2, 2, 19)));
     void'(prog.pkt(mvc_to(U_S2, CTL_FPCR, 19)));
     void'(prog.pkt(fsub2(U_S1, 4, 4, 22)));
@@ -99,15 +99,16 @@
     expect_value("B13 reads the old A10 before latency 4", model.get(B, 13), 0);
     expect_value("FPCR before the flags land", model.get(A, 12), 3);
     run_to(12);
-    expect_value("FPCR one cycle before the flags land", model.get(A, 14), 3);
-    expect_value("FPCR with inexact four cycles after issue", model.get(A, 15), 'h83);
+    expect_value("FPCR three cycles after issue", model.get(A, 14), 3);
+    expect_value("FPCR four cycles after issue, one before the flags land", model.get(A, 15), 3);
     expect_value("lane 0: 1 + 2^-24 toward positive", model.get(A, 16), 'h3F80_0001);
     expect_value("lane 1: -3 + 3 toward positive", model.get(A, 11), 0);
-    run_to(18);
+    run_to(19);
+    expect_value("FPCR with inexact five cycles after issue", model.get(A, 24), 'h83);
     expect_value("SPINT 1.5 toward zero", model.get(A, 17), 1);
     expect_value("INTSP 7", model.get(B, 18), 'h40E0_0000);
     expect_value("MVC clear ORed with the landing inexact flag", model.get(A, 20), 'h80);
-    run_to(24);
+    run_to(25);
     expect_value("1 - 1 toward negative", model.get(A, 22), 'h8000_0000);
     expect_value("3 - 3 toward negative", model.get(A, 23), 'h8000_0000);
     expect_value("no flag from an exact cancellation", model.fpcr, 'h2);

@@ -184,7 +184,8 @@
     void'(prog.pkt(mpyr8(U_M1, 4, 4, 28)));
     void'(prog.pkt(mvc_from(U_S1, CTL_LMR, 3)));
     void'(prog.pkt(mvc_from(U_S1, CTL_LMR, 16)));
-    void'(prog.pkt(nop(5)));
+    void'(prog.pkt(mvc_from(U_S1, CTL_LMR, 17)));
+    void'(prog.pkt(nop(4)));
     park("park");
     start();
     set_regs(0, 4, 4, 128'h0007_0006_0005_8000_0004_0003_0002_8000);
@@ -203,7 +204,8 @@
                  32'h0000_7FFF);
     expect_value("MPYR8 after SAT cleared wraps", model.get(A, 28), 32'h0000_8000);
     expect_value("SATF not yet landed three cycles after", model.get(A, 3), 32'h0);
-    expect_value("SATF read by a packet four cycles after", model.get(A, 16), 32'h2);
+    expect_value("SATF not yet landed four cycles after", model.get(A, 16), 32'h0);
+    expect_value("SATF read by a packet five cycles after", model.get(A, 17), 32'h2);
     expect_value("no exception", model.exceptions, 0);
 
     // Accumulator read in cycle t+3: sees the MPY4 of cycle 4 and the load of cycle 5
