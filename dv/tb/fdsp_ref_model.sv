@@ -422,7 +422,17 @@ package fdsp_ref_pkg;
       bit undef;
       slots.delete();
       hdr = prog.read32(fp + 28);
-      if (hdr[31:28] == 4'b1110) begin
+      if (hdr[31:28] == 4'b1110 && hdr[27:21] == 0) begin
+        // A header that marks no compact word gives eight undefined slots, chained
+        for (int i = 0; i < 8; i++) begin
+          s.addr  = fp + 4 * i;
+          s.size  = 4;
+          s.instr = prog.read32(fp + 4 * i);
+          s.undef = 1;
+          s.pbit  = 1;
+          slots.push_back(s);
+        end
+      end else if (hdr[31:28] == 4'b1110) begin
         for (int i = 0; i < 7; i++) begin
           w = prog.read32(fp + 4 * i);
           if (hdr[21+i]) begin
