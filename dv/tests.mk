@@ -453,3 +453,16 @@ ARGS_top_cover_irq_mul = +TEST=cover_irq_mul
 TOP_top_cover_corner = fdsp_tb_top
 FILES_top_cover_corner = dv/tb/fdsp_tb.f
 ARGS_top_cover_corner = +TEST=cover_corner
+
+# Sticky flag timing and .M products that wrap the tiles' vectors
+TESTS += top_flag_timing top_flag_timing_zero_wait
+TOP_top_flag_timing = fdsp_tb_top
+FILES_top_flag_timing = dv/tb/fdsp_tb.f
+ARGS_top_flag_timing = +TEST=flag_timing
+TOP_top_flag_timing_zero_wait = fdsp_tb_top
+FILES_top_flag_timing_zero_wait = dv/tb/fdsp_tb.f
+ARGS_top_flag_timing_zero_wait = +TEST=flag_timing +FETCH_WAIT=zero +DATA_WAIT=zero
+TESTS += top_m_wrap
+TOP_top_m_wrap = fdsp_tb_top
+FILES_top_m_wrap = dv/tb/fdsp_tb.f
+ARGS_top_m_wrap = +TEST=m_wrap

@@ -69,6 +69,22 @@ module fdsp_l1d_model
   int stall_left = 0;
   longint cycle = 0;
 
+  // Stall burst scheduled by a store to BURST_ADDR
+  int burst_delay = -1;
+  int burst_stall = 0;
+  int burst_hold = 0;
+  int burst_stall_left = 0;
+  int burst_hold_left = 0;
+  int burst_count = 0;
+
+  // Transfers dropped at the first low edge of a reset
+  bit rst_last = 1'b0;
+  bit reset_started = 1'b0;
+  int reset_edges = 0;
+  int reset_edge_grants = 0;
+  int reset_edge_loads = 0;
+  bit require_reset_transfer = 1'b0;
+
   // Statistics
   longint unsigned grant_count[PORTS] = '{0, 0};
   longint unsigned load_count = 0;
@@ -79,9 +95,19 @@ module fdsp_l1d_model
 
   bit trace = 1'b0;
 
+  // With +reset_edge_transfers, some reset after the first must begin at an edge with a data
+  // grant. The error is counted now and taken back when such an edge is seen, because the
+  // testbench adds up the errors only at the end.
   initial begin
     rng   = new(2);
     trace = $test$plusargs("L1D_TRACE");
+    require_reset_transfer = $test$plusargs("reset_edge_transfers");
+    if (require_reset_transfer) errors++;
+  end
+
+  final begin
+    if (require_reset_transfer && reset_edge_grants == 0)
+      $error("l1d: no reset began at an edge with a data grant (%0d resets)", reset_edges);
   end
 
   // Set the seed and wait profile
@@ -144,6 +170,11 @@ module fdsp_l1d_model
         done_data = dword[32*DONE_ADDR[2]+:32];
       end
       if ({access.addr, 3'b0} == {MARK_ADDR[31:3], 3'b0}) mark_count++;
+      if ({access.addr, 3'b0} == {BURST_ADDR[31:3], 3'b0}) begin
+        burst_delay = int'(dword[32*BURST_ADDR[2]+:8]);
+        burst_stall = int'(dword[32*BURST_ADDR[2]+8+:8]);
+        burst_hold  = int'(dword[32*BURST_ADDR[2]+16+:8]);
+      end
       if ({access.addr, 3'b0} == {FAIL_ADDR[31:3], 3'b0}) begin
         fail = 1'b1;
         fail_data = dword[32*FAIL_ADDR[2]+:32];
@@ -194,10 +225,19 @@ module fdsp_l1d_model
     return mask;
   endfunction
 
-  // Check the cluster side
+  // Check the cluster side. Requests come from flops, so they may still be high at the first
+  // low edge of a reset.
   always @(posedge clk) begin
+    rst_last <= rst_n;
+    if (rst_n) reset_started <= 1'b1;
     for (int port = 0; port < PORTS; port++) begin
-      if (!rst_n) begin
+      if (!rst_n && rst_last) begin
+        if ($isunknown(port_req[port])) begin
+          $error("l1d: port %s request is unknown at the first low edge of reset",
+                 port == PORT_A ? "A" : "B");
+          errors++;
+        end
+      end else if (!rst_n) begin
         if (port_req[port] !== 1'b0) begin
           $error("l1d: port %s request is %b during reset", port == PORT_A ? "A" : "B",
                  port_req[port]);
@@ -253,7 +293,23 @@ module fdsp_l1d_model
     cycle++;
     granted.delete();
     if (!rst_n) begin
-      // Granted stores have transferred, so they take effect; load data is dropped
+      // Requests granted and load data presented at the first low edge are dropped
+      if (rst_last && reset_started) begin
+        bit granted_here;
+        bit loaded_here;
+        granted_here = (da_req && da_gnt) || (db_req && db_gnt);
+        loaded_here  = da_rvalid || db_rvalid;
+        reset_edges++;
+        if (granted_here) begin
+          reset_edge_grants++;
+          if (require_reset_transfer && reset_edge_grants == 1) errors--;
+        end
+        if (loaded_here) reset_edge_loads++;
+        $display("l1d: first low edge of reset, data grant %s, load data %s",
+                 granted_here ? "dropped" : "none", loaded_here ? "dropped" : "none");
+      end
+
+      // Stores granted before reset have transferred, so they take effect
       while (ordered.size() > 0) begin
         access = ordered.pop_front();
         if (access.we) perform(access);
@@ -267,6 +323,9 @@ module fdsp_l1d_model
       db_gnt    <= profile == WAIT_ZERO;
       l1d_stall <= 1'b0;
       stall_left = 0;
+      burst_delay = -1;
+      burst_stall_left = 0;
+      burst_hold_left = 0;
       done = 1'b0;
       fail = 1'b0;
       mark_count = 0;
@@ -332,21 +391,31 @@ module fdsp_l1d_model
       da_rdata  <= responses[PORT_A].size() > 0 ? responses[PORT_A][0].data : 64'h0;
       db_rdata  <= responses[PORT_B].size() > 0 ? responses[PORT_B][0].data : 64'h0;
 
+      // Start a scheduled burst
+      if (burst_delay == 0) begin
+        burst_stall_left = burst_stall;
+        burst_hold_left = burst_hold;
+        burst_count++;
+      end
+      if (burst_delay >= 0) burst_delay--;
+
       // Draw the next cycle's grants and stall from state only
       if (profile == WAIT_ZERO) begin
-        da_gnt <= 1'b1;
-        db_gnt <= 1'b1;
-        l1d_stall <= 1'b0;
+        da_gnt <= burst_hold_left == 0;
+        db_gnt <= burst_hold_left == 0;
+        l1d_stall <= burst_stall_left > 0;
       end else begin
-        da_gnt <= ordered.size() < MAX_QUEUED && rng.chance(grant_percent);
-        db_gnt <= ordered.size() < MAX_QUEUED && rng.chance(grant_percent);
+        da_gnt <= ordered.size() < MAX_QUEUED && burst_hold_left == 0 && rng.chance(grant_percent);
+        db_gnt <= ordered.size() < MAX_QUEUED && burst_hold_left == 0 && rng.chance(grant_percent);
         if (stall_left > 0) begin
           stall_left = stall_left - 1;
         end else if (rng.chance(stall_percent)) begin
           stall_left = rng.range(1, 4);
         end
-        l1d_stall <= stall_left > 0;
+        l1d_stall <= stall_left > 0 || burst_stall_left > 0;
       end
+      if (burst_stall_left > 0) burst_stall_left--;
+      if (burst_hold_left > 0) burst_hold_left--;
       if (l1d_stall) stall_cycles++;
     end
   end

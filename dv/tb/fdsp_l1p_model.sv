@@ -36,6 +36,29 @@ module fdsp_l1p_model
   longint unsigned ready_low_cycles = 0;
   int errors = 0;
 
+  // Transfers dropped at the first low edge of a reset
+  bit rst_last = 1'b0;
+  bit reset_started = 1'b0;
+  int reset_edges = 0;
+  int reset_edge_requests = 0;
+  int reset_edge_responses = 0;
+  int reset_edge_both = 0;
+  bit require_reset_transfer = 1'b0;
+
+  // With +reset_edge_transfers, some reset after the first must begin at an edge with a request
+  // and a response transfer. The error is counted now and taken back when such an edge is seen,
+  // because the testbench adds up the errors only at the end.
+  initial begin
+    require_reset_transfer = $test$plusargs("reset_edge_transfers");
+    if (require_reset_transfer) errors++;
+  end
+
+  final begin
+    if (require_reset_transfer && reset_edge_both == 0)
+      $error("l1p: no reset began at an edge with a fetch request and a fetch response (%0d resets, %0d with a request, %0d with a response)",
+             reset_edges, reset_edge_requests, reset_edge_responses);
+  end
+
   // Set the seed and wait profile
   task automatic configure(input int unsigned seed, input wait_profile_e wait_profile);
     rng = new(seed ^ 32'h1F0_0001);
@@ -84,6 +107,8 @@ module fdsp_l1p_model
   logic        last_rsp_ready;
 
   always @(posedge clk) begin
+    rst_last <= rst_n;
+    if (rst_n) reset_started <= 1'b1;
     last_req_valid <= rst_n && pf_req_valid;
     last_req_ready <= pf_req_ready;
     last_req_addr  <= pf_req_addr;
@@ -91,9 +116,16 @@ module fdsp_l1p_model
     last_rsp_ready <= pf_rsp_ready;
   end
 
-  // Check the cluster side
+  // Check the cluster side. Outputs come from flops, so they may still be high at the
+  // first low edge of a reset.
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n && rst_last) begin
+      if ($isunknown(pf_req_valid) || $isunknown(pf_rsp_ready)) begin
+        $error("l1p: unknown handshake outputs at the first low edge of reset (valid %b, ready %b)",
+               pf_req_valid, pf_rsp_ready);
+        errors++;
+      end
+    end else if (!rst_n) begin
       if (pf_req_valid !== 1'b0) begin
         $error("l1p: pf_req_valid is %b during reset", pf_req_valid);
         errors++;
@@ -128,6 +160,19 @@ module fdsp_l1p_model
   // Accept requests, time responses and drop everything in reset
   always @(posedge clk) begin
     if (!rst_n) begin
+      // Count the transfers of the first low edge after running, which are dropped like the rest
+      if (rst_last && reset_started) begin
+        reset_edges++;
+        if (pf_req_valid && pf_req_ready) reset_edge_requests++;
+        if (pf_rsp_valid && pf_rsp_ready) reset_edge_responses++;
+        if (pf_req_valid && pf_req_ready && pf_rsp_valid && pf_rsp_ready) begin
+          reset_edge_both++;
+          if (require_reset_transfer && reset_edge_both == 1) errors--;
+        end
+        $display("l1p: first low edge of reset, fetch request %s, fetch response %s",
+                 pf_req_valid && pf_req_ready ? "dropped" : "none",
+                 pf_rsp_valid && pf_rsp_ready ? "dropped" : "none");
+      end
       pending_addr.delete();
       pending_delay.delete();
       pf_req_ready <= 1'b1;

@@ -13,6 +13,10 @@ package fdsp_tb_pkg;
   localparam logic [31:0] FAIL_ADDR = 32'h0001_FFF0;
   localparam logic [31:0] MARK_ADDR = 32'h0001_FFE8;
 
+  // A word stored here schedules a data-memory stall burst: bits 7:0 the delay in
+  // clocks, 15:8 the clocks of l1d_stall, 23:16 the clocks without grants
+  localparam logic [31:0] BURST_ADDR = 32'h0001_FFE0;
+
   // Loads from this window answer as late as the data memory allows, in every wait profile
   localparam logic [31:0] SLOW_ADDR = 32'h0001_8000;
   localparam int SLOW_BYTES = 256;

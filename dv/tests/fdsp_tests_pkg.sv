@@ -248,6 +248,9 @@ package fdsp_tests_pkg;
   `include "fdsp_test_kernels.svh"
   `include "fdsp_test_irq.svh"
   `include "fdsp_test_cover.svh"
+  `include "fdsp_test_flags.svh"
+  `include "fdsp_test_mwrap.svh"
+  `include "fdsp_test_vfe_select.svh"
 
   // Select an interrupt test by name
   function automatic fdsp_test create_irq_test(string name, int unsigned seed);
@@ -314,7 +317,7 @@ package fdsp_tests_pkg;
         irq_latency_test created = new(name, seed);
         test = created;
       end
-      default: test = null;
+      default: test = create_vfe_test(name, seed);
     endcase
     return test;
   endfunction
