@@ -30,8 +30,9 @@ $(foreach kernel,$(KERNELS),$(eval $(call kernel_runs,$(kernel))))
 
 kernels: $(KERNELS)
 
-# One Verilator build serves the model-alone runs of every kernel
-$(eval $(call verilator_build,$(call vl_key,kernel_fir_model),kernel_fir_model))
+# One Verilator build serves the model-alone runs of every kernel, unless make test
+# already builds it for the model-alone tests
+$(if $(filter $(call vl_key,kernel_fir_model),$(VERILATOR_KEYS)),,$(eval $(call verilator_build,$(call vl_key,kernel_fir_model),kernel_fir_model)))
 
 # Print each run's result and figures; fail unless every run passed
 define kernel_report

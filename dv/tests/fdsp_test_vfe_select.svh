@@ -11,6 +11,34 @@ function automatic fdsp_test create_vfe_test(string name, int unsigned seed);
       m_wrap_test created = new(name, seed);
       test = created;
     end
+    "fe_targets": begin
+      fe_targets_test created = new(name, seed);
+      test = created;
+    end
+    "fe_full_loops": begin
+      fe_full_loops_test created = new(name, seed);
+      test = created;
+    end
+    "fe_zero_layout": begin
+      fe_zero_layout_test created = new(name, seed);
+      test = created;
+    end
+    "fe_irq_refill": begin
+      fe_irq_refill_test created = new(name, seed);
+      test = created;
+    end
+    "fe_irq_return_five": begin
+      fe_irq_return_five_test created = new(name, seed);
+      test = created;
+    end
+    "fe_stall_switch": begin
+      fe_stall_switch_test created = new(name, seed);
+      test = created;
+    end
+    "fe_reset_edge": begin
+      fe_reset_edge_test created = new(name, seed);
+      test = created;
+    end
     default: test = null;
   endcase
   return test;

@@ -250,6 +250,7 @@ package fdsp_tests_pkg;
   `include "fdsp_test_cover.svh"
   `include "fdsp_test_flags.svh"
   `include "fdsp_test_mwrap.svh"
+  `include "fdsp_test_fe.svh"
   `include "fdsp_test_vfe_select.svh"
 
   // Select an interrupt test by name
