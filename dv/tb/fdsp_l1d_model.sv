@@ -106,6 +106,7 @@ module fdsp_l1d_model
   end
 
   final begin
+    if (burst_count > 0) $display("l1d: %0d scheduled stall bursts", burst_count);
     if (require_reset_transfer && reset_edge_grants == 0)
       $error("l1d: no reset began at an edge with a data grant (%0d resets)", reset_edges);
   end

@@ -120,6 +120,12 @@ class m_wrap_test extends fdsp_test;
     all_pairs(OPC_MPY32F2, integers, 2);
     all_pairs(OPC_MPY32UF2, integers, 2);
 
+    $display("[%s] 16-bit signed, unsigned and mixed lanes, complex products that wrap", name);
+    all_pairs(OPC_MPY4, integers, 2);
+    all_pairs(OPC_MPYU4, integers, 2);
+    all_pairs(OPC_MPYSU4, integers, 2);
+    all_pairs(OPC_CMPY2, integers, 2);
+
     // Binary32 in each rounding mode, FPCR from B20
     foreach (modes[index]) begin
       constant(U_S2, 20, 32'(modes[index]));
