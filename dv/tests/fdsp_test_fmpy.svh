@@ -12,7 +12,7 @@ typedef struct {
 
 // A sample of the fmul and fcmpy vectors in every rounding mode. Each case
 // loads its operands, sets FPCR to its mode in the cycle before the multiply,
-// reads FPCR three and four cycles after it and stores the quad and both reads.
+// reads FPCR three and five cycles after it and stores the quad and both reads.
 class fmpy_vector_sample_test extends fdsp_test;
   localparam bit [31:0] IN_ADDR[2] = '{32'h0000_8000, 32'h0000_A000};
   localparam bit [31:0] OUT_ADDR[2] = '{32'h0001_0000, 32'h0001_2000};
@@ -112,6 +112,7 @@ class fmpy_vector_sample_test extends fdsp_test;
     // Read FPCR before and with the flags, then store the quad and both reads
     void'(prog.pkt(nop(2)));
     void'(prog.pkt(mvc_from(s_unit, CTL_FPCR, R_FPCR + 1)));
+    void'(prog.pkt(nop(1)));
     void'(prog.pkt(mvc_from(s_unit, CTL_FPCR, R_FPCR),
                    store(side, R_DST, {item.name, " lanes 0 and 1"}, item.result[63:0])));
     void'(prog.pkt(store(side, R_DST + 2, {item.name, " lanes 2 and 3"}, item.result[127:64])));

@@ -67,8 +67,8 @@ class fp_case_test extends fdsp_test;
       if (pair_op(item.op)) void'(prog.pkt(rr(item.op, unit, 4, 4, 8, 1'b1)));
       else void'(prog.pkt(rr(item.op, unit, 0, 4, 8, 1'b1)));
 
-      // FPCR four cycles later holds the flags
-      void'(prog.pkt(nop(3)));
+      // FPCR five cycles later holds the flags
+      void'(prog.pkt(nop(4)));
       void'(prog.pkt(mvc_from(U_S1, CTL_FPCR, 12)));
       void'(prog.pkt(
           st(
