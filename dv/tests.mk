@@ -216,6 +216,32 @@ FILES_monitor_planted = dv/unit/model/monitor.f
 SEED_monitor_planted = 3
 ARGS_monitor_planted = +plant=40
 
+# The same programs on the reference model alone, which holds them to their own
+# expectations, with no stall cycle in the loops of fe_full_loops
+TESTS += alone_flag_timing alone_m_wrap alone_fe_targets alone_fe_full_loops alone_fe_zero_layout
+TESTS += alone_fe_stall_switch alone_fe_reset_edge
+TOP_alone_flag_timing = fdsp_model_alone
+FILES_alone_flag_timing = dv/tests/model_alone.f
+ARGS_alone_flag_timing = +TEST=flag_timing
+TOP_alone_m_wrap = fdsp_model_alone
+FILES_alone_m_wrap = dv/tests/model_alone.f
+ARGS_alone_m_wrap = +TEST=m_wrap
+TOP_alone_fe_targets = fdsp_model_alone
+FILES_alone_fe_targets = dv/tests/model_alone.f
+ARGS_alone_fe_targets = +TEST=fe_targets
+TOP_alone_fe_full_loops = fdsp_model_alone
+FILES_alone_fe_full_loops = dv/tests/model_alone.f
+ARGS_alone_fe_full_loops = +TEST=fe_full_loops
+TOP_alone_fe_zero_layout = fdsp_model_alone
+FILES_alone_fe_zero_layout = dv/tests/model_alone.f
+ARGS_alone_fe_zero_layout = +TEST=fe_zero_layout
+TOP_alone_fe_stall_switch = fdsp_model_alone
+FILES_alone_fe_stall_switch = dv/tests/model_alone.f
+ARGS_alone_fe_stall_switch = +TEST=fe_stall_switch
+TOP_alone_fe_reset_edge = fdsp_model_alone
+FILES_alone_fe_reset_edge = dv/tests/model_alone.f
+ARGS_alone_fe_reset_edge = +TEST=fe_reset_edge
+
 # Front end
 TESTS += fe_s1 fe_s2
 TOP_fe_s1 = fdsp_fe_tb
@@ -229,6 +255,60 @@ TOP_fe_switch_full_rate = fdsp_fe_tb
 FILES_fe_switch_full_rate = dv/unit/fe/fe.f
 SEED_fe_switch_full_rate = 1
 ARGS_fe_switch_full_rate = +strict_switch +cycles=2000
+
+# Front end through the cluster
+TESTS += top_fe_targets_s1 top_fe_targets_s2 top_fe_targets_zero_wait
+TOP_top_fe_targets_s1 = fdsp_tb_top
+FILES_top_fe_targets_s1 = dv/tb/fdsp_tb.f
+SEED_top_fe_targets_s1 = 1
+ARGS_top_fe_targets_s1 = +TEST=fe_targets
+TOP_top_fe_targets_s2 = fdsp_tb_top
+FILES_top_fe_targets_s2 = dv/tb/fdsp_tb.f
+SEED_top_fe_targets_s2 = 2
+ARGS_top_fe_targets_s2 = +TEST=fe_targets
+TOP_top_fe_targets_zero_wait = fdsp_tb_top
+FILES_top_fe_targets_zero_wait = dv/tb/fdsp_tb.f
+SEED_top_fe_targets_zero_wait = 3
+ARGS_top_fe_targets_zero_wait = +TEST=fe_targets +FETCH_WAIT=zero +DATA_WAIT=zero
+TESTS += top_fe_full_loops
+TOP_top_fe_full_loops = fdsp_tb_top
+FILES_top_fe_full_loops = dv/tb/fdsp_tb.f
+ARGS_top_fe_full_loops = +TEST=fe_full_loops
+TESTS += top_fe_zero_layout
+TOP_top_fe_zero_layout = fdsp_tb_top
+FILES_top_fe_zero_layout = dv/tb/fdsp_tb.f
+ARGS_top_fe_zero_layout = +TEST=fe_zero_layout
+TESTS += top_fe_irq_refill_s1 top_fe_irq_refill_zero_wait
+TOP_top_fe_irq_refill_s1 = fdsp_tb_top
+FILES_top_fe_irq_refill_s1 = dv/tb/fdsp_tb.f
+SEED_top_fe_irq_refill_s1 = 1
+ARGS_top_fe_irq_refill_s1 = +TEST=fe_irq_refill
+TOP_top_fe_irq_refill_zero_wait = fdsp_tb_top
+FILES_top_fe_irq_refill_zero_wait = dv/tb/fdsp_tb.f
+SEED_top_fe_irq_refill_zero_wait = 2
+ARGS_top_fe_irq_refill_zero_wait = +TEST=fe_irq_refill +FETCH_WAIT=zero +DATA_WAIT=zero
+TESTS += top_fe_irq_return_five_s1 top_fe_irq_return_five_zero_wait
+TOP_top_fe_irq_return_five_s1 = fdsp_tb_top
+FILES_top_fe_irq_return_five_s1 = dv/tb/fdsp_tb.f
+SEED_top_fe_irq_return_five_s1 = 1
+ARGS_top_fe_irq_return_five_s1 = +TEST=fe_irq_return_five
+TOP_top_fe_irq_return_five_zero_wait = fdsp_tb_top
+FILES_top_fe_irq_return_five_zero_wait = dv/tb/fdsp_tb.f
+SEED_top_fe_irq_return_five_zero_wait = 2
+ARGS_top_fe_irq_return_five_zero_wait = +TEST=fe_irq_return_five +FETCH_WAIT=zero +DATA_WAIT=zero
+TESTS += top_fe_stall_switch_s1 top_fe_stall_switch_zero_wait
+TOP_top_fe_stall_switch_s1 = fdsp_tb_top
+FILES_top_fe_stall_switch_s1 = dv/tb/fdsp_tb.f
+SEED_top_fe_stall_switch_s1 = 1
+ARGS_top_fe_stall_switch_s1 = +TEST=fe_stall_switch
+TOP_top_fe_stall_switch_zero_wait = fdsp_tb_top
+FILES_top_fe_stall_switch_zero_wait = dv/tb/fdsp_tb.f
+SEED_top_fe_stall_switch_zero_wait = 2
+ARGS_top_fe_stall_switch_zero_wait = +TEST=fe_stall_switch +FETCH_WAIT=zero +DATA_WAIT=zero
+TESTS += top_fe_reset_edge
+TOP_top_fe_reset_edge = fdsp_tb_top
+FILES_top_fe_reset_edge = dv/tb/fdsp_tb.f
+ARGS_top_fe_reset_edge = +TEST=fe_reset_edge +reset_edge_transfers
 
 # .M units
 TESTS += mul_s1 mul_s2
@@ -356,6 +436,19 @@ FILES_top_random_legal_m_s3 = dv/tb/fdsp_tb.f
 SEED_top_random_legal_m_s3 = 3
 ARGS_top_random_legal_m_s3 = +TEST=random_legal_m
 
+# Sticky flag timing and .M products that wrap the tiles' vectors
+TESTS += top_flag_timing top_flag_timing_zero_wait
+TOP_top_flag_timing = fdsp_tb_top
+FILES_top_flag_timing = dv/tb/fdsp_tb.f
+ARGS_top_flag_timing = +TEST=flag_timing
+TOP_top_flag_timing_zero_wait = fdsp_tb_top
+FILES_top_flag_timing_zero_wait = dv/tb/fdsp_tb.f
+ARGS_top_flag_timing_zero_wait = +TEST=flag_timing +FETCH_WAIT=zero +DATA_WAIT=zero
+TESTS += top_m_wrap
+TOP_top_m_wrap = fdsp_tb_top
+FILES_top_m_wrap = dv/tb/fdsp_tb.f
+ARGS_top_m_wrap = +TEST=m_wrap
+
 # Interrupts
 TESTS += top_irq_branch_one
 TOP_top_irq_branch_one = fdsp_tb_top
@@ -453,96 +546,3 @@ ARGS_top_cover_irq_mul = +TEST=cover_irq_mul
 TOP_top_cover_corner = fdsp_tb_top
 FILES_top_cover_corner = dv/tb/fdsp_tb.f
 ARGS_top_cover_corner = +TEST=cover_corner
-
-# Sticky flag timing and .M products that wrap the tiles' vectors
-TESTS += top_flag_timing top_flag_timing_zero_wait
-TOP_top_flag_timing = fdsp_tb_top
-FILES_top_flag_timing = dv/tb/fdsp_tb.f
-ARGS_top_flag_timing = +TEST=flag_timing
-TOP_top_flag_timing_zero_wait = fdsp_tb_top
-FILES_top_flag_timing_zero_wait = dv/tb/fdsp_tb.f
-ARGS_top_flag_timing_zero_wait = +TEST=flag_timing +FETCH_WAIT=zero +DATA_WAIT=zero
-TESTS += top_m_wrap
-TOP_top_m_wrap = fdsp_tb_top
-FILES_top_m_wrap = dv/tb/fdsp_tb.f
-ARGS_top_m_wrap = +TEST=m_wrap
-
-# Front end through the cluster
-TESTS += top_fe_targets_s1 top_fe_targets_s2 top_fe_targets_zero_wait
-TOP_top_fe_targets_s1 = fdsp_tb_top
-FILES_top_fe_targets_s1 = dv/tb/fdsp_tb.f
-SEED_top_fe_targets_s1 = 1
-ARGS_top_fe_targets_s1 = +TEST=fe_targets
-TOP_top_fe_targets_s2 = fdsp_tb_top
-FILES_top_fe_targets_s2 = dv/tb/fdsp_tb.f
-SEED_top_fe_targets_s2 = 2
-ARGS_top_fe_targets_s2 = +TEST=fe_targets
-TOP_top_fe_targets_zero_wait = fdsp_tb_top
-FILES_top_fe_targets_zero_wait = dv/tb/fdsp_tb.f
-SEED_top_fe_targets_zero_wait = 3
-ARGS_top_fe_targets_zero_wait = +TEST=fe_targets +FETCH_WAIT=zero +DATA_WAIT=zero
-TESTS += top_fe_full_loops
-TOP_top_fe_full_loops = fdsp_tb_top
-FILES_top_fe_full_loops = dv/tb/fdsp_tb.f
-ARGS_top_fe_full_loops = +TEST=fe_full_loops
-TESTS += top_fe_zero_layout
-TOP_top_fe_zero_layout = fdsp_tb_top
-FILES_top_fe_zero_layout = dv/tb/fdsp_tb.f
-ARGS_top_fe_zero_layout = +TEST=fe_zero_layout
-TESTS += top_fe_irq_refill_s1 top_fe_irq_refill_zero_wait
-TOP_top_fe_irq_refill_s1 = fdsp_tb_top
-FILES_top_fe_irq_refill_s1 = dv/tb/fdsp_tb.f
-SEED_top_fe_irq_refill_s1 = 1
-ARGS_top_fe_irq_refill_s1 = +TEST=fe_irq_refill
-TOP_top_fe_irq_refill_zero_wait = fdsp_tb_top
-FILES_top_fe_irq_refill_zero_wait = dv/tb/fdsp_tb.f
-SEED_top_fe_irq_refill_zero_wait = 2
-ARGS_top_fe_irq_refill_zero_wait = +TEST=fe_irq_refill +FETCH_WAIT=zero +DATA_WAIT=zero
-TESTS += top_fe_irq_return_five_s1 top_fe_irq_return_five_zero_wait
-TOP_top_fe_irq_return_five_s1 = fdsp_tb_top
-FILES_top_fe_irq_return_five_s1 = dv/tb/fdsp_tb.f
-SEED_top_fe_irq_return_five_s1 = 1
-ARGS_top_fe_irq_return_five_s1 = +TEST=fe_irq_return_five
-TOP_top_fe_irq_return_five_zero_wait = fdsp_tb_top
-FILES_top_fe_irq_return_five_zero_wait = dv/tb/fdsp_tb.f
-SEED_top_fe_irq_return_five_zero_wait = 2
-ARGS_top_fe_irq_return_five_zero_wait = +TEST=fe_irq_return_five +FETCH_WAIT=zero +DATA_WAIT=zero
-TESTS += top_fe_stall_switch_s1 top_fe_stall_switch_zero_wait
-TOP_top_fe_stall_switch_s1 = fdsp_tb_top
-FILES_top_fe_stall_switch_s1 = dv/tb/fdsp_tb.f
-SEED_top_fe_stall_switch_s1 = 1
-ARGS_top_fe_stall_switch_s1 = +TEST=fe_stall_switch
-TOP_top_fe_stall_switch_zero_wait = fdsp_tb_top
-FILES_top_fe_stall_switch_zero_wait = dv/tb/fdsp_tb.f
-SEED_top_fe_stall_switch_zero_wait = 2
-ARGS_top_fe_stall_switch_zero_wait = +TEST=fe_stall_switch +FETCH_WAIT=zero +DATA_WAIT=zero
-TESTS += top_fe_reset_edge
-TOP_top_fe_reset_edge = fdsp_tb_top
-FILES_top_fe_reset_edge = dv/tb/fdsp_tb.f
-ARGS_top_fe_reset_edge = +TEST=fe_reset_edge +reset_edge_transfers
-
-# The same programs on the reference model alone, which holds them to their own
-# expectations, with no stall cycle in the loops of fe_full_loops
-TESTS += alone_flag_timing alone_m_wrap alone_fe_targets alone_fe_full_loops alone_fe_zero_layout
-TESTS += alone_fe_stall_switch alone_fe_reset_edge
-TOP_alone_flag_timing = fdsp_model_alone
-FILES_alone_flag_timing = dv/tests/model_alone.f
-ARGS_alone_flag_timing = +TEST=flag_timing
-TOP_alone_m_wrap = fdsp_model_alone
-FILES_alone_m_wrap = dv/tests/model_alone.f
-ARGS_alone_m_wrap = +TEST=m_wrap
-TOP_alone_fe_targets = fdsp_model_alone
-FILES_alone_fe_targets = dv/tests/model_alone.f
-ARGS_alone_fe_targets = +TEST=fe_targets
-TOP_alone_fe_full_loops = fdsp_model_alone
-FILES_alone_fe_full_loops = dv/tests/model_alone.f
-ARGS_alone_fe_full_loops = +TEST=fe_full_loops
-TOP_alone_fe_zero_layout = fdsp_model_alone
-FILES_alone_fe_zero_layout = dv/tests/model_alone.f
-ARGS_alone_fe_zero_layout = +TEST=fe_zero_layout
-TOP_alone_fe_stall_switch = fdsp_model_alone
-FILES_alone_fe_stall_switch = dv/tests/model_alone.f
-ARGS_alone_fe_stall_switch = +TEST=fe_stall_switch
-TOP_alone_fe_reset_edge = fdsp_model_alone
-FILES_alone_fe_reset_edge = dv/tests/model_alone.f
-ARGS_alone_fe_reset_edge = +TEST=fe_reset_edge

@@ -47,7 +47,8 @@ package fdsp_ref_pkg;
   localparam int HW_GIE_RESTORE = 100;
   localparam int HW_NMIE_SET = 101;
 
-  // LMR.SATF and the FPCR flags land one issue cycle after the result that raised them
+  // Flags of LMR.SATF and FPCR are queued with the cycle their result lands and are
+  // ORed into the register this many issue cycles later
   localparam int FLAG_LAG = 1;
 
   localparam int WIDTH_32 = 0;
@@ -422,8 +423,9 @@ package fdsp_ref_pkg;
       bit undef;
       slots.delete();
       hdr = prog.read32(fp + 28);
-      if (hdr[31:28] == 4'b1110 && hdr[27:21] == 0) begin
-        // A header that marks no compact word gives eight undefined slots, chained
+
+      // A header that marks no compact word gives eight undefined slots
+      if (hdr[31:28] == 4'b1110 && hdr[27:21] == 7'd0) begin
         for (int i = 0; i < 8; i++) begin
           s.addr  = fp + 4 * i;
           s.size  = 4;
@@ -608,7 +610,8 @@ package fdsp_ref_pkg;
       // Hardware updates win over MVC and OR into sticky bits
       keep_ctl.delete();
       foreach (pending_hw[i]) begin
-        if (pending_hw[i].land == cycle) begin
+        if (pending_hw[i].land + (pending_hw[i].num inside {CTL_LMR, CTL_FPCR} ? FLAG_LAG : 0) ==
+            cycle) begin
           if (pending_hw[i].num == CTL_LMR) lmr |= pending_hw[i].value;
           else if (pending_hw[i].num == CTL_FPCR) fpcr |= pending_hw[i].value;
           else if (pending_hw[i].num == HW_GIE_RESTORE) csr[0] = pending_hw[i].value[0];
@@ -1104,10 +1107,9 @@ package fdsp_ref_pkg;
       foreach (fx_mem_addr[i]) dmem.write8(fx_mem_addr[i], fx_mem_byte[i]);
       for (int i = 0; i < fx_stores[0].size(); i++) stores[0].push_back(fx_stores[0][i]);
       for (int i = 0; i < fx_stores[1].size(); i++) stores[1].push_back(fx_stores[1][i]);
-      if (fx_satf) pending_hw.push_back('{cycle + 1 + FLAG_LAG, CTL_LMR, 32'h2});
+      if (fx_satf) pending_hw.push_back('{cycle + 1, CTL_LMR, 32'h2});
       mul.commit(this);
-      if (fx_fp_flags != 0)
-        pending_hw.push_back('{cycle + 4 + FLAG_LAG, CTL_FPCR, {24'd0, fx_fp_flags, 4'd0}});
+      if (fx_fp_flags != 0) pending_hw.push_back('{cycle + 4, CTL_FPCR, {24'd0, fx_fp_flags, 4'd0}});
       nop_left = fx_nop - 1;
       dp_fp = pkt_next_fp;
       dp_index = pkt_next_index;

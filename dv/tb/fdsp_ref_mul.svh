@@ -292,7 +292,7 @@
         if (!found)
           $error("model: accumulation into %s%0d has no write in flight",
                  flights[i].side ? "B" : "A", flights[i].dst);
-        if (satf) model.pending_hw.push_back('{model.cycle + 1 + FLAG_LAG, CTL_LMR, 32'h2});
+        if (satf) model.pending_hw.push_back('{model.cycle + 1, CTL_LMR, 32'h2});
       end
       flights = keep;
     endfunction
@@ -336,7 +336,7 @@
       end else begin
         model.add_write(model.cycle + M_LATENCY, d.side, d.dst, width,
                         m_result(d.op, a, b, '0, flight.upper, model.lmr[0], satf));
-        if (satf) fx_satf_land.push_back(model.cycle + M_LATENCY + FLAG_LAG);
+        if (satf) fx_satf_land.push_back(model.cycle + M_LATENCY);
       end
     endfunction
 

@@ -9,15 +9,15 @@ class branch_full_slots_test extends fdsp_test;
     super.new(test_name, test_seed);
   endfunction
 
-  // One header fetch packet holding one execute packet of eight slots. A header needs a
-  // compact word, so the two ADDKs share word 0 and .M2 fills the eighth slot.
+  // One header fetch packet holding one execute packet of eight slots. Word 0 holds
+  // the two ADDKs as compact instructions, because a header must mark a compact word.
   function void full_slot(int index);
     word_t words[6];
     words[0] = rr(OPC_XOR, U_S1, 10, 11, 11);
     words[1] = ld(LS_W, AM_CST, U_D1, index, 20, 12 + index);
     words[2] = rr(OPC_SUB, U_S2, 10, 11, 11, 1'b1);
     words[3] = st(LS_W, AM_CST_POST, U_D2, 1, 20, 10);
-    words[4] = mpy4(U_M2, 0, 4, 4);
+    words[4] = mpy4(U_M1, 10, 10, 4);
     words[5] = nop(1);
     prog.fp_begin();
     void'(prog.fp_pair(c_addk(SIDE_A, 1'b0, 10, 1), 1'b1, c_addk(SIDE_B, 1'b0, 10, 3), 1'b1));

@@ -247,11 +247,11 @@ package fdsp_tests_pkg;
   `include "fdsp_test_circular.svh"
   `include "fdsp_test_kernels.svh"
   `include "fdsp_test_irq.svh"
-  `include "fdsp_test_cover.svh"
   `include "fdsp_test_flags.svh"
   `include "fdsp_test_mwrap.svh"
   `include "fdsp_test_fe.svh"
   `include "fdsp_test_vfe_select.svh"
+  `include "fdsp_test_cover.svh"
 
   // Select an interrupt test by name
   function automatic fdsp_test create_irq_test(string name, int unsigned seed);
@@ -318,7 +318,7 @@ package fdsp_tests_pkg;
         irq_latency_test created = new(name, seed);
         test = created;
       end
-      default: test = create_vfe_test(name, seed);
+      default: test = null;
     endcase
     return test;
   endfunction
@@ -465,6 +465,7 @@ package fdsp_tests_pkg;
       end
       default: test = create_irq_test(name, seed);
     endcase
+    if (test == null) test = create_vfe_test(name, seed);
     return test;
   endfunction
 
