@@ -18,10 +18,8 @@ class fe_stream;
   bit nop_used;
   int chain;
 
-  // Slot addresses of the fetch packets built so far, and where each packet starts
+  // Slot addresses of the fetch packets built so far
   bit [31:0] slot_addr[$];
-  bit slot_starts[$];
-  bit [31:0] fp_addr[$];
   int spans = 0;
   int compact_spans = 0;
   int exact_ends = 0;
@@ -132,29 +130,22 @@ class fe_stream;
     return more;
   endfunction
 
-  function void note_slot(bit [31:0] addr, bit starts);
-    slot_addr.push_back(addr);
-    slot_starts.push_back(starts);
-  endfunction
 
   // One fetch packet of the given kind. span 1 chains its last slot into the next
   // fetch packet, 0 ends a packet exactly there, -1 leaves it to chance.
   function void fetch_packet(int kind, int span = -1);
     bit [31:0] base;
-    bit starts;
     bit [6:0] layout;
     int slot;
     int total;
     prog.align_fp();
     base = prog.here();
-    fp_addr.push_back(base);
     if (kind == FP_PLAIN) begin
       for (int word = 0; word < 8; word++) begin
         word_t w;
-        starts = chain == 0;
         w = full_word();
         w[0] = chain_on(word, 8, span);
-        note_slot(base + 4 * word, starts);
+        slot_addr.push_back(base + 4 * word);
         prog.img.write32(base + 4 * word, w);
       end
       prog.org(base + 32);
@@ -170,22 +161,18 @@ class fe_stream;
       if (layout[word]) begin
         half_t low, high;
         bit p_low, p_high;
-        bit start_low, start_high;
-        start_low = chain == 0;
         low = compact();
         p_low = chain_on(slot++, total, span);
-        start_high = chain == 0;
         high = compact();
         p_high = chain_on(slot++, total, span);
-        note_slot(base + 4 * word, start_low);
-        note_slot(base + 4 * word + 2, start_high);
+        slot_addr.push_back(base + 4 * word);
+        slot_addr.push_back(base + 4 * word + 2);
         void'(prog.fp_pair(low, p_low, high, p_high));
       end else begin
         word_t w;
-        starts = chain == 0;
         w = full_word();
         w[0] = chain_on(slot++, total, span);
-        note_slot(base + 4 * word, starts);
+        slot_addr.push_back(base + 4 * word);
         void'(prog.fp_word(w));
       end
     end
@@ -502,7 +489,6 @@ class fe_irq_return_five_test extends fdsp_irq_test;
   // One fetch packet region holding target k, which is one packet long unless it is the last
   function void target_region(fe_stream stream, string name, int kind);
     bit [31:0] base;
-    bit [31:0] header;
     stream.close();
     prog.align_fp();
     base = prog.here();
@@ -532,7 +518,6 @@ class fe_irq_return_five_test extends fdsp_irq_test;
       // Low half of a word of a mixed packet, or its 32-bit word
       default: begin
         stream.fetch_packet(fe_stream::FP_MIXED, 0);
-        header = prog.img.read32(base + 28);
         prog.label_at(name, base + 4 * rng.range(0, 6));
       end
     endcase
