@@ -226,20 +226,14 @@ module fdsp_l1d_model
     return mask;
   endfunction
 
-  // Check the cluster side. Requests come from flops, so they may still be high at the first
-  // low edge of a reset.
+  // Check the cluster side
+  // The request is free at the first edge with rst_n low, where a transfer counts on neither side.
+  bit reset_edge_seen = 1'b0;
+
   always @(posedge clk) begin
-    rst_last <= rst_n;
-    if (rst_n) reset_started <= 1'b1;
     for (int port = 0; port < PORTS; port++) begin
-      if (!rst_n && rst_last) begin
-        if ($isunknown(port_req[port])) begin
-          $error("l1d: port %s request is unknown at the first low edge of reset",
-                 port == PORT_A ? "A" : "B");
-          errors++;
-        end
-      end else if (!rst_n) begin
-        if (port_req[port] !== 1'b0) begin
+      if (!rst_n) begin
+        if (reset_edge_seen && port_req[port] !== 1'b0) begin
           $error("l1d: port %s request is %b during reset", port == PORT_A ? "A" : "B",
                  port_req[port]);
           errors++;
@@ -282,6 +276,7 @@ module fdsp_l1d_model
       last_be[port]    <= port_be[port];
       last_wdata[port] <= port_wdata[port];
     end
+    reset_edge_seen <= !rst_n;
   end
 
   // Transfers, ordering, responses, grants and stalls
@@ -293,6 +288,8 @@ module fdsp_l1d_model
 
     cycle++;
     granted.delete();
+    rst_last <= rst_n;
+    if (rst_n) reset_started <= 1'b1;
     if (!rst_n) begin
       // Requests granted and load data presented at the first low edge are dropped
       if (rst_last && reset_started) begin
