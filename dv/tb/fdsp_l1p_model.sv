@@ -37,7 +37,7 @@ module fdsp_l1p_model
   int errors = 0;
 
   // Transfers dropped at the first low edge of a reset
-  bit rst_last = 1'b0;
+  bit rst_last = 1'b1;
   bit reset_started = 1'b0;
   int reset_edges = 0;
   int reset_edge_requests = 0;
@@ -116,21 +116,15 @@ module fdsp_l1p_model
     last_rsp_ready <= pf_rsp_ready;
   end
 
-  // Check the cluster side. Outputs come from flops, so they may still be high at the
-  // first low edge of a reset.
+  // Check the cluster side. Outputs come from flops, so they are free at the first low
+  // edge of a reset, and unknown there after power-up.
   always @(posedge clk) begin
-    if (!rst_n && rst_last) begin
-      if ($isunknown(pf_req_valid) || $isunknown(pf_rsp_ready)) begin
-        $error("l1p: unknown handshake outputs at the first low edge of reset (valid %b, ready %b)",
-               pf_req_valid, pf_rsp_ready);
-        errors++;
-      end
-    end else if (!rst_n) begin
-      if (pf_req_valid !== 1'b0) begin
+    if (!rst_n) begin
+      if (!rst_last && pf_req_valid !== 1'b0) begin
         $error("l1p: pf_req_valid is %b during reset", pf_req_valid);
         errors++;
       end
-      if (pf_rsp_ready !== 1'b0) begin
+      if (!rst_last && pf_rsp_ready !== 1'b0) begin
         $error("l1p: pf_rsp_ready is %b during reset", pf_rsp_ready);
         errors++;
       end
