@@ -250,7 +250,7 @@ package fdsp_tests_pkg;
   `include "fdsp_test_flags.svh"
   `include "fdsp_test_mwrap.svh"
   `include "fdsp_test_fe.svh"
-  `include "fdsp_test_vfe_select.svh"
+  `include "fdsp_test_select_fe.svh"
   `include "fdsp_test_cover.svh"
 
   // Select an interrupt test by name
@@ -465,7 +465,7 @@ package fdsp_tests_pkg;
       end
       default: test = create_irq_test(name, seed);
     endcase
-    if (test == null) test = create_vfe_test(name, seed);
+    if (test == null) test = create_fe_flag_test(name, seed);
     return test;
   endfunction
 

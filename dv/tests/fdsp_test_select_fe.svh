@@ -1,6 +1,6 @@
 // Selection of the front-end, .M wrap and flag tests
 
-function automatic fdsp_test create_vfe_test(string name, int unsigned seed);
+function automatic fdsp_test create_fe_flag_test(string name, int unsigned seed);
   fdsp_test test;
   case (name)
     "flag_timing": begin
