@@ -167,7 +167,7 @@ Pipeline
    * - DP
      - Execute packet extraction, unit routing, packet checks
    * - DC
-     - Register read
+     - Instruction decode in each unit slot, register read
    * - E1
      - Predicates, integer .L/.S/.D results, address generation; the packet issues
    * - E2

@@ -101,8 +101,11 @@ module fdsp_dispatch_order_checker
     for (int i = 0; i < PACKET_UNITS; i++) begin
       if (in_packet_q[i] && !window_q[i].pd.is_nop && conflict_free_q) begin
         if (!(dc_pkt.uop[{window_q[i].pd.side, window_q[i].pd.unit}].valid &&
-              dc_pkt.uop[{window_q[i].pd.side, window_q[i].pd.unit}].addr == window_q[i].addr &&
               dc_pkt.uop[{window_q[i].pd.side, window_q[i].pd.unit}].instr == window_q[i].instr)) begin
+          packet_matches = 1'b0;
+        end
+        if (window_q[i].pd.unit == UNIT_S &&
+            dc_pkt.branch_target[window_q[i].pd.side] != window_q[i].addr + window_q[i].pd.disp) begin
           packet_matches = 1'b0;
         end
       end
@@ -112,7 +115,7 @@ module fdsp_dispatch_order_checker
       for (int i = 0; i < PACKET_UNITS; i++) begin
         if (in_packet_q[i] && !window_q[i].pd.is_nop &&
             {window_q[i].pd.side, window_q[i].pd.unit} == 3'(u) &&
-            dc_pkt.uop[u].addr == window_q[i].addr && dc_pkt.uop[u].instr == window_q[i].instr) begin
+            dc_pkt.uop[u].instr == window_q[i].instr) begin
           found = 1'b1;
         end
       end

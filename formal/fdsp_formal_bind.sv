@@ -18,11 +18,11 @@ bind fdsp_ls_unit fdsp_latency_checker #(
     .rst_n(rst_n),
     .stall(issue.stall),
     .issue_write(issue.e1_pkt.valid && issue.e1_pkt.uop[SLOT].valid && issue.e1_pred[SLOT] &&
-                 !issue.e1_kill && issue.e1_pkt.uop[SLOT].pd.wr.en &&
+                 !issue.e1_kill && issue.e1_dec[SLOT].wr.en &&
                  !fdsp_pkg::ls_is_fp_op(
         issue.e1_pkt.uop[SLOT].instr[fdsp_pkg::F_OP_LO+:8]
     )),
-    .issue_reg(issue.e1_pkt.uop[SLOT].pd.wr.reg_num),
+    .issue_reg(issue.e1_dec[SLOT].wr.reg_num),
     .res_valid(wp_int.res.valid),
     .res_reg(wp_int.res.reg_num)
 );
@@ -37,7 +37,7 @@ bind fdsp_fp_unit fdsp_latency_checker #(
                  !issue.e1_kill && fdsp_pkg::ls_is_fp_op(
         issue.e1_pkt.uop[SLOT].instr[fdsp_pkg::F_OP_LO+:8]
     )),
-    .issue_reg(issue.e1_pkt.uop[SLOT].pd.wr.reg_num),
+    .issue_reg(issue.e1_dec[SLOT].wr.reg_num),
     .res_valid(wp_fp.res.valid),
     .res_reg(wp_fp.res.reg_num)
 );
@@ -49,8 +49,8 @@ bind fdsp_m_unit fdsp_latency_checker #(
     .rst_n(rst_n),
     .stall(issue.stall),
     .issue_write(issue.e1_pkt.valid && issue.e1_pkt.uop[SLOT].valid && issue.e1_pred[SLOT] &&
-                 !issue.e1_kill && issue.e1_pkt.uop[SLOT].pd.wr.en),
-    .issue_reg(issue.e1_pkt.uop[SLOT].pd.wr.reg_num),
+                 !issue.e1_kill && issue.e1_dec[SLOT].wr.en),
+    .issue_reg(issue.e1_dec[SLOT].wr.reg_num),
     .res_valid(wp_m.res.valid),
     .res_reg(wp_m.res.reg_num)
 );
@@ -62,10 +62,10 @@ bind fdsp_d_unit fdsp_latency_checker #(
     .rst_n(rst_n),
     .stall(issue.stall),
     .issue_write(issue.e1_pkt.valid && issue.e1_pkt.uop[SLOT].valid && issue.e1_pred[SLOT] &&
-                 !issue.e1_kill && (issue.e1_pkt.uop[SLOT].pd.mem ?
-                 issue.e1_pkt.uop[SLOT].pd.wr_base.en : issue.e1_pkt.uop[SLOT].pd.wr.en)),
-    .issue_reg(issue.e1_pkt.uop[SLOT].pd.mem ? issue.e1_pkt.uop[SLOT].pd.wr_base.reg_num :
-               issue.e1_pkt.uop[SLOT].pd.wr.reg_num),
+                 !issue.e1_kill && (issue.e1_dec[SLOT].mem ?
+                 issue.e1_dec[SLOT].wr_base.en : issue.e1_dec[SLOT].wr.en)),
+    .issue_reg(issue.e1_dec[SLOT].mem ? issue.e1_dec[SLOT].wr_base.reg_num :
+               issue.e1_dec[SLOT].wr.reg_num),
     .res_valid(wp_d.res.valid),
     .res_reg(wp_d.res.reg_num)
 );

@@ -33,6 +33,39 @@ module fdsp_m_unit_formal
   assign issue.e1_pkt = e1_pkt;
   assign issue.e1_pred = e1_pred;
   assign issue.e1_kill = e1_kill;
+
+  // Decode the free packets as DC does
+  dec_t [PACKET_UNITS-1:0] dc_dec;
+  dec_t [PACKET_UNITS-1:0] e1_dec;
+
+  for (genvar i = 0; i < PACKET_UNITS; i++) begin : g_decode
+    fdsp_decode #(
+        .SLOT(slot_e'(i))
+    ) u_dc_decode (
+        .clk(clk),
+        .rst_n(rst_n),
+        .stall(1'b1),
+        .kill(1'b0),
+        .uop(dc_pkt.uop[i]),
+        .dc_dec(dc_dec[i]),
+        .e1_dec()
+    );
+
+    fdsp_decode #(
+        .SLOT(slot_e'(i))
+    ) u_e1_decode (
+        .clk(clk),
+        .rst_n(rst_n),
+        .stall(1'b1),
+        .kill(1'b0),
+        .uop(e1_pkt.uop[i]),
+        .dc_dec(e1_dec[i]),
+        .e1_dec()
+    );
+  end
+
+  assign issue.dc_dec = dc_dec;
+  assign issue.e1_dec = e1_dec;
   assign opnd.src1 = src1;
   assign opnd.src2 = src2;
   assign opnd.src3 = src3;
@@ -59,7 +92,7 @@ module fdsp_m_unit_formal
   );
 
   assign issue_write = e1_pkt.valid && e1_pkt.uop[SLOT].valid && e1_pred[SLOT] && !e1_kill &&
-      e1_pkt.uop[SLOT].pd.wr.en;
+      e1_dec[SLOT].wr.en;
 
   fdsp_latency_checker #(
       .LATENCY(LAT_MUL)
@@ -68,7 +101,7 @@ module fdsp_m_unit_formal
       .rst_n(rst_n),
       .stall(stall),
       .issue_write(issue_write),
-      .issue_reg(e1_pkt.uop[SLOT].pd.wr.reg_num),
+      .issue_reg(e1_dec[SLOT].wr.reg_num),
       .res_valid(wp_m.res.valid),
       .res_reg(wp_m.res.reg_num)
   );

@@ -14,6 +14,7 @@ fdsp_fetch.sv
 fdsp_expand.sv
 fdsp_dispatch.sv
 fdsp_pipe_ctrl.sv
+fdsp_decode.sv
 fdsp_regfile.sv
 fdsp_operand_route.sv
 fdsp_ls_lanes.sv

@@ -171,6 +171,27 @@ module fdsp_cluster
       .nmi(nmi)
   );
 
+  // Decode each unit slot in DC
+  dec_t [PACKET_UNITS-1:0] dc_dec;
+  dec_t [PACKET_UNITS-1:0] e1_dec;
+
+  for (genvar i = 0; i < PACKET_UNITS; i++) begin : g_decode
+    fdsp_decode #(
+        .SLOT(slot_e'(i))
+    ) u_decode (
+        .clk(clk),
+        .rst_n(rst_n),
+        .stall(issue.stall),
+        .kill(issue.e1_kill),
+        .uop(issue.dc_pkt.uop[i]),
+        .dc_dec(dc_dec[i]),
+        .e1_dec(e1_dec[i])
+    );
+  end
+
+  assign issue.dc_dec = dc_dec;
+  assign issue.e1_dec = e1_dec;
+
   // Register files and operand routing
   fdsp_regfile u_regfile_a (
       .clk(clk),

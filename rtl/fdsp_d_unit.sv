@@ -50,17 +50,17 @@ module fdsp_d_unit
 
   // Decode the E1 uop
   assign uop_valid = issue.e1_pkt.uop[SLOT].valid;
-  assign is_mem = issue.e1_pkt.uop[SLOT].pd.mem;
-  assign is_store = issue.e1_pkt.uop[SLOT].pd.store;
-  assign dst_en = issue.e1_pkt.uop[SLOT].pd.wr.en;
-  assign dst_reg = issue.e1_pkt.uop[SLOT].pd.wr.reg_num;
-  assign base_en = issue.e1_pkt.uop[SLOT].pd.wr_base.en;
-  assign base_reg = issue.e1_pkt.uop[SLOT].pd.wr_base.reg_num;
+  assign is_mem = issue.e1_dec[SLOT].mem;
+  assign is_store = issue.e1_dec[SLOT].store;
+  assign dst_en = issue.e1_dec[SLOT].wr.en;
+  assign dst_reg = issue.e1_dec[SLOT].wr.reg_num;
+  assign base_en = issue.e1_dec[SLOT].wr_base.en;
+  assign base_reg = issue.e1_dec[SLOT].wr_base.reg_num;
   assign commit = !issue.stall && issue.e1_pkt.valid && uop_valid && issue.e1_pred[SLOT] &&
       !issue.e1_kill;
   assign op = issue.e1_pkt.uop[SLOT].instr[F_OP_LO+:8];
-  assign mem_type = mem_type_e'(op[5:3]);
-  assign mode = addr_mode_e'(op[2:0]);
+  assign mem_type = issue.e1_dec[SLOT].mem_type;
+  assign mode = issue.e1_dec[SLOT].mode;
   assign post_modify = (mode == AM_POST_REG) || (mode == AM_POST_CST);
   assign base = opnd.src2[XLEN-1:0];
   assign offset = opnd.src1[XLEN-1:0];

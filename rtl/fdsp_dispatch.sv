@@ -115,8 +115,9 @@ module fdsp_dispatch
       if (is_instr[i]) begin
         packet.uop[unit_slot[i]].valid = 1'b1;
         packet.uop[unit_slot[i]].instr = window[i].instr;
-        packet.uop[unit_slot[i]].addr = window[i].addr;
-        packet.uop[unit_slot[i]].pd = window[i].pd;
+      end
+      if (is_instr[i] && window[i].pd.unit == UNIT_S) begin
+        packet.branch_target[window[i].pd.side] = slot_target[i];
       end
       if (is_nop[i]) packet.nop_count = window[i].pd.nop_count;
     end

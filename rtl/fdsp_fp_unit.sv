@@ -71,8 +71,8 @@ module fdsp_fp_unit
 
   always_ff @(posedge clk) begin
     if (!issue.stall) begin
-      stage_reg[1]   <= issue.e1_pkt.uop[SLOT].pd.wr.reg_num;
-      stage_width[1] <= issue.e1_pkt.uop[SLOT].pd.wr.width;
+      stage_reg[1]   <= issue.e1_dec[SLOT].wr.reg_num;
+      stage_width[1] <= issue.e1_dec[SLOT].wr.width;
       for (int i = 2; i <= LAST_STAGE; i++) begin
         stage_reg[i]   <= stage_reg[i-1];
         stage_width[i] <= stage_width[i-1];

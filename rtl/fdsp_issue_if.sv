@@ -6,6 +6,8 @@ interface fdsp_issue_if;
   logic stall;
   packet_t dc_pkt;
   packet_t e1_pkt;
+  dec_t [PACKET_UNITS-1:0] dc_dec;
+  dec_t [PACKET_UNITS-1:0] e1_dec;
   logic [PACKET_UNITS-1:0] e1_pred;
   logic e1_kill;
 
@@ -14,6 +16,8 @@ interface fdsp_issue_if;
       output e1_kill,
       input dc_pkt,
       output e1_pkt,
+      input dc_dec,
+      input e1_dec,
       input e1_pred
   );
 
@@ -26,6 +30,8 @@ interface fdsp_issue_if;
       input stall,
       input dc_pkt,
       input e1_pkt,
+      input dc_dec,
+      input e1_dec,
       output e1_pred,
       input e1_kill
   );
@@ -34,6 +40,8 @@ interface fdsp_issue_if;
       input stall,
       input dc_pkt,
       input e1_pkt,
+      input dc_dec,
+      input e1_dec,
       input e1_pred,
       input e1_kill
   );

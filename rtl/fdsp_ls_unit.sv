@@ -27,7 +27,6 @@ module fdsp_ls_unit
   logic dc_special;
   move_e dc_move;
   move_e move;
-  logic [15:0] cst16;
   logic write_en;
   logic [4:0] write_reg;
   width_e write_width;
@@ -36,7 +35,7 @@ module fdsp_ls_unit
 
   // Decode the DC uop
   assign dc_op = issue.dc_pkt.uop[SLOT].instr[F_OP_LO+:8];
-  assign dc_special = IS_S && issue.dc_pkt.uop[SLOT].pd.unit == UNIT_S && dc_op[2:0] >= SFMT_MVKH;
+  assign dc_special = IS_S && dc_op[2:0] >= SFMT_MVKH;
 
   always_comb begin
     dc_move = MOVE_NONE;
@@ -54,13 +53,12 @@ module fdsp_ls_unit
   end
 
   // Commit rule of E1
-  assign cst16 = issue.e1_pkt.uop[SLOT].instr[22:7];
   // Leave binary32 results to the binary32 pipe
-  assign write_en = issue.e1_pkt.uop[SLOT].pd.wr.en && !ls_is_fp_op(
+  assign write_en = issue.e1_dec[SLOT].wr.en && !ls_is_fp_op(
       issue.e1_pkt.uop[SLOT].instr[F_OP_LO+:8]
   );
-  assign write_reg = issue.e1_pkt.uop[SLOT].pd.wr.reg_num;
-  assign write_width = issue.e1_pkt.uop[SLOT].pd.wr.width;
+  assign write_reg = issue.e1_dec[SLOT].wr.reg_num;
+  assign write_width = issue.e1_dec[SLOT].wr.width;
   assign active = issue.e1_pkt.valid && issue.e1_pkt.uop[SLOT].valid && issue.e1_pred[SLOT];
   assign commit = active && !issue.stall && !issue.e1_kill;
 
@@ -86,8 +84,8 @@ module fdsp_ls_unit
 
   always_comb begin
     case (move)
-      MOVE_MVK:  result = {32'd0, {16{cst16[15]}}, cst16};
-      MOVE_MVKH: result = {32'd0, cst16, opnd.src2[15:0]};
+      MOVE_MVK:  result = {32'd0, issue.e1_dec[SLOT].cst};
+      MOVE_MVKH: result = {32'd0, issue.e1_dec[SLOT].cst[31:16], opnd.src2[15:0]};
       MOVE_MVC:  result = {32'd0, ctl.rd_data};
       default:   result = lane_result;
     endcase
@@ -124,25 +122,20 @@ module fdsp_ls_unit
 
   // Branches and control registers
   if (IS_S) begin : g_control
-    logic [31:0] disp_target;
+    localparam logic SIDE = SLOT[2];
+
     branch_e branch;
     logic mvc_to;
     logic [4:0] ctl_num;
 
-    // Add the displacement in DC
-    always_ff @(posedge clk) begin
-      if (!issue.stall) begin
-        disp_target <= issue.dc_pkt.uop[SLOT].addr + issue.dc_pkt.uop[SLOT].pd.disp;
-      end
-    end
-
-    assign branch = issue.e1_pkt.uop[SLOT].pd.branch;
-    assign mvc_to = issue.e1_pkt.uop[SLOT].pd.mvc_to;
-    assign ctl_num = issue.e1_pkt.uop[SLOT].pd.ctl_num;
+    assign branch = issue.e1_dec[SLOT].branch;
+    assign mvc_to = issue.e1_dec[SLOT].mvc_to;
+    assign ctl_num = issue.e1_dec[SLOT].ctl_num;
 
     assign ctl.br_valid = active && branch != BRK_NONE;
     assign ctl.br_kind = (branch == BRK_IRP) ? BR_IRP : (branch == BRK_NRP) ? BR_NRP : BR_NORMAL;
-    assign ctl.br_target = (branch == BRK_REG) ? {opnd.src2[31:1], 1'b0} : disp_target;
+    assign ctl.br_target = (branch == BRK_REG) ? {opnd.src2[31:1], 1'b0} :
+        issue.e1_pkt.branch_target[SIDE];
     assign ctl.mvc_valid = active && mvc_to;
     assign ctl.mvc_num = ctl_num;
     assign ctl.mvc_data = opnd.src2[31:0];

@@ -34,13 +34,13 @@ module fdsp_m_unit
 
   // Commit rule of E1
   assign active = issue.e1_pkt.valid && issue.e1_pkt.uop[SLOT].valid && issue.e1_pred[SLOT];
-  assign commit = active && !issue.stall && !issue.e1_kill && issue.e1_pkt.uop[SLOT].pd.wr.en;
+  assign commit = active && !issue.stall && !issue.e1_kill && issue.e1_dec[SLOT].wr.en;
 
   // The lane mode in effect at issue applies, whatever LMR holds three cycles later
   assign e1_stage.op = issue.e1_pkt.uop[SLOT].instr[F_OP_LO+:8];
   assign e1_stage.sat = sat_mode;
-  assign e1_stage.dst = issue.e1_pkt.uop[SLOT].pd.wr.reg_num;
-  assign e1_stage.width = issue.e1_pkt.uop[SLOT].pd.wr.width;
+  assign e1_stage.dst = issue.e1_dec[SLOT].wr.reg_num;
+  assign e1_stage.width = issue.e1_dec[SLOT].wr.width;
 
   // E1: tile inputs
   logic [3:0][23:0] sig_a;

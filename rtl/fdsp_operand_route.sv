@@ -34,9 +34,7 @@ module fdsp_operand_route
     fdsp_acc_if.route acc_m2
 );
 
-  localparam int unsigned SIDES = 2;
   localparam int unsigned WORDS = 4;
-  localparam int unsigned UNITS_PER_SIDE = 4;
   localparam int unsigned NUM_PREDS = 3;
 
   // Operands of one side
@@ -86,7 +84,7 @@ module fdsp_operand_route
   rd_spec_t [PACKET_UNITS-1:0] dc_rd2;
   rd_spec_t [PACKET_UNITS-1:0] dc_rd3;
   logic [PACKET_UNITS-1:0] dc_cst;
-  logic [PACKET_UNITS-1:0][4:0] dc_cst_field;
+  logic [PACKET_UNITS-1:0][XLEN-1:0] dc_cst_value;
   logic [PACKET_UNITS-1:0] e1_valid;
   logic [PACKET_UNITS-1:0] e1_commit;
   wr_spec_t [PACKET_UNITS-1:0] e1_wr;
@@ -273,15 +271,15 @@ module fdsp_operand_route
   always_comb begin
     for (int i = 0; i < PACKET_UNITS; i++) begin
       dc_valid[i] = issue.dc_pkt.valid && issue.dc_pkt.uop[i].valid;
-      dc_rd1[i] = issue.dc_pkt.uop[i].pd.rd1;
-      dc_rd2[i] = issue.dc_pkt.uop[i].pd.rd2;
-      dc_rd3[i] = issue.dc_pkt.uop[i].pd.rd3;
-      dc_cst[i] = issue.dc_pkt.uop[i].pd.src1_cst;
-      dc_cst_field[i] = issue.dc_pkt.uop[i].instr[F_SRC1_LO+:5];
+      dc_rd1[i] = issue.dc_dec[i].rd1;
+      dc_rd2[i] = issue.dc_dec[i].rd2;
+      dc_rd3[i] = issue.dc_dec[i].rd3;
+      dc_cst[i] = issue.dc_dec[i].src1_cst;
+      dc_cst_value[i] = issue.dc_dec[i].cst;
       e1_valid[i] = issue.e1_pkt.valid && issue.e1_pkt.uop[i].valid;
       e1_commit[i] = issue.e1_pred[i] && !issue.e1_kill;
-      e1_wr[i] = issue.e1_pkt.uop[i].pd.wr;
-      e1_wr_base[i] = issue.e1_pkt.uop[i].pd.wr_base;
+      e1_wr[i] = issue.e1_dec[i].wr;
+      e1_wr_base[i] = issue.e1_dec[i].wr_base;
       e1_creg[i] = creg_e'(issue.e1_pkt.uop[i].instr[F_CREG_LO+:3]);
       e1_z[i] = issue.e1_pkt.uop[i].instr[F_Z];
     end
@@ -419,7 +417,7 @@ module fdsp_operand_route
 
           always_comb begin
             if (cst) begin
-              dc_value = (w == 0) ? {{(XLEN - 5) {dc_cst_field[SLOT][4]}}, dc_cst_field[SLOT]} : '0;
+              dc_value = (w == 0) ? dc_cst_value[SLOT] : '0;
             end else if (!active) begin
               dc_value = '0;
             end else begin

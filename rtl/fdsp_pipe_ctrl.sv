@@ -50,10 +50,11 @@ module fdsp_pipe_ctrl
   // verilator lint_off UNUSEDSIGNAL
 
   // Register write description
-  function automatic write_t packet_write(input packet_t pkt, input int unsigned index);
+  function automatic write_t packet_write(input packet_t pkt, input dec_t [PACKET_UNITS-1:0] dec,
+                                         input int unsigned index);
     write_t   write;
     wr_spec_t spec;
-    spec = index[0] ? pkt.uop[index>>1].pd.wr_base : pkt.uop[index>>1].pd.wr;
+    spec = index[0] ? dec[index>>1].wr_base : dec[index>>1].wr;
     write.en = pkt.valid && pkt.uop[index>>1].valid && spec.en;
     write.side = (index >> 1) >= (PACKET_UNITS >> 1);
     write.num = spec.reg_num;
@@ -225,8 +226,8 @@ module fdsp_pipe_ctrl
   // List the writes in DC and E1
   always_comb begin
     for (int a = 0; a < NUM_WRITES; a++) begin
-      dc_write[a] = packet_write(issue.dc_pkt, a);
-      e1_write[a] = packet_write(issue.e1_pkt, a);
+      dc_write[a] = packet_write(issue.dc_pkt, issue.dc_dec, a);
+      e1_write[a] = packet_write(issue.e1_pkt, issue.e1_dec, a);
       dc_mask[a]  = write_mask(dc_write[a]);
       e1_mask[a]  = write_mask(e1_write[a]);
       e1_lat[a]   = e1_write[a].lat;
@@ -256,11 +257,11 @@ module fdsp_pipe_ctrl
       end
     end
     pc_pair_next = issue.dc_pkt.uop[SLOT_S1].valid && issue.dc_pkt.uop[SLOT_S2].valid &&
-        issue.dc_pkt.uop[SLOT_S1].pd.branch != BRK_NONE &&
-        issue.dc_pkt.uop[SLOT_S2].pd.branch != BRK_NONE;
+        issue.dc_dec[SLOT_S1].branch != BRK_NONE &&
+        issue.dc_dec[SLOT_S2].branch != BRK_NONE;
     ctl_pair_next = issue.dc_pkt.uop[SLOT_S1].valid && issue.dc_pkt.uop[SLOT_S2].valid &&
-        issue.dc_pkt.uop[SLOT_S1].pd.mvc_to && issue.dc_pkt.uop[SLOT_S2].pd.mvc_to &&
-        issue.dc_pkt.uop[SLOT_S1].pd.ctl_num == issue.dc_pkt.uop[SLOT_S2].pd.ctl_num;
+        issue.dc_dec[SLOT_S1].mvc_to && issue.dc_dec[SLOT_S2].mvc_to &&
+        issue.dc_dec[SLOT_S1].ctl_num == issue.dc_dec[SLOT_S2].ctl_num;
   end
 
   // Find the accumulating .M uops in E1
@@ -269,8 +270,8 @@ module fdsp_pipe_ctrl
       int unsigned m;
       m = s * (PACKET_UNITS / 2) + int'(UNIT_M);
       acc_e1[s] = issue.e1_pkt.valid && issue.e1_pkt.uop[m].valid &&
-          issue.e1_pkt.uop[m].pd.wr.en && m_accumulates(issue.e1_pkt.uop[m].instr[F_OP_LO+:8]);
-      acc_e1_quad[s] = issue.e1_pkt.uop[m].pd.wr.reg_num[4:2];
+          issue.e1_dec[m].wr.en && issue.e1_dec[m].accumulates;
+      acc_e1_quad[s] = issue.e1_dec[m].wr.reg_num[4:2];
     end
   end
 
@@ -329,9 +330,9 @@ module fdsp_pipe_ctrl
   end
 
   assign taken_branch = (issue.e1_pkt.uop[SLOT_S1].valid && issue.e1_pred[SLOT_S1] &&
-                         issue.e1_pkt.uop[SLOT_S1].pd.branch != BRK_NONE) ||
+                         issue.e1_dec[SLOT_S1].branch != BRK_NONE) ||
       (issue.e1_pkt.uop[SLOT_S2].valid && issue.e1_pred[SLOT_S2] &&
-       issue.e1_pkt.uop[SLOT_S2].pd.branch != BRK_NONE);
+       issue.e1_dec[SLOT_S2].branch != BRK_NONE);
 
   always_comb begin
     return_in_flight = 1'b0;

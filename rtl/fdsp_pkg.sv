@@ -9,6 +9,8 @@ package fdsp_pkg;
   localparam int unsigned FETCH_BITS = 256;
   localparam int unsigned MAX_SLOTS = 14;
   localparam int unsigned PACKET_UNITS = 8;
+  localparam int unsigned SIDES = 2;
+  localparam int unsigned UNITS_PER_SIDE = PACKET_UNITS / SIDES;
   localparam int unsigned DELAY_SLOTS = 5;
   localparam int unsigned BQ_DEPTH = DELAY_SLOTS;
   localparam int unsigned MAX_NOP = 8;
@@ -372,12 +374,10 @@ package fdsp_pkg;
     predec_t pd;
   } slot_t;
 
-  // One unit's share of an execute packet
+  // One unit's share of an execute packet, routed in DP
   typedef struct packed {
     logic valid;
     logic [31:0] instr;
-    logic [31:0] addr;
-    predec_t pd;
   } uop_t;
 
   // Execute packet as built by DP
@@ -386,8 +386,29 @@ package fdsp_pkg;
     logic [31:0] addr;
     logic [3:0] nop_count;
     cause_e cause;
+    logic [SIDES-1:0][31:0] branch_target;
     uop_t [PACKET_UNITS-1:0] uop;
   } packet_t;
+
+  // Decode of one unit slot, made in DC and registered into E1
+  typedef struct packed {
+    rd_spec_t rd1;
+    rd_spec_t rd2;
+    rd_spec_t rd3;
+    wr_spec_t wr;
+    wr_spec_t wr_base;
+    logic src1_cst;
+    logic [XLEN-1:0] cst;
+    branch_e branch;
+    logic mvc_to;
+    logic mvc_from;
+    logic [4:0] ctl_num;
+    logic mem;
+    logic store;
+    mem_type_e mem_type;
+    addr_mode_e mode;
+    logic accumulates;
+  } dec_t;
 
   // Branch queue entry
   typedef struct packed {
@@ -739,6 +760,194 @@ package fdsp_pkg;
 
     pd.undef = undef;
     return pd;
+  endfunction
+
+  // Five-bit constant of the K forms, sign-extended
+  function automatic logic [XLEN-1:0] cst5(input logic [4:0] field);
+    return {{(XLEN - 5) {field[4]}}, field};
+  endfunction
+
+  // Decode of a .L or .S slot
+  function automatic dec_t decode_ls(input logic [31:0] instr, input logic is_s);
+    dec_t dec;
+    logic [7:0] op;
+    logic [4:0] dst;
+    logic [4:0] src2;
+    logic [4:0] src1;
+    logic x;
+    logic [15:0] cst16;
+
+    op = instr[F_OP_LO+:8];
+    dst = instr[F_DST_LO+:5];
+    src2 = instr[F_SRC2_LO+:5];
+    src1 = instr[F_SRC1_LO+:5];
+    cst16 = instr[22:7];
+    dec = '0;
+
+    // The x bit exists only in the register format
+    x = instr[F_X] && !(is_s && op[2:0] >= SFMT_MVKH);
+
+    if (is_s && op[2:0] == SFMT_MVK) begin
+      dec.wr = wr_reg(dst, W32, 3'(LAT_INT));
+      dec.cst = {{16{cst16[15]}}, cst16};
+    end else if (is_s && op[2:0] == SFMT_MVKH) begin
+      dec.rd2 = rd_reg(dst, W32, 1'b0);
+      dec.wr = wr_reg(dst, W32, 3'(LAT_INT));
+      dec.cst = {cst16, 16'd0};
+    end else if (is_s && op[2:0] == SFMT_BDISP) begin
+      dec.branch = BRK_DISP;
+    end else if (ls_is_scalar_op(op)) begin
+      if (ls_src1_is_cst(op)) begin
+        dec.src1_cst = 1'b1;
+        dec.cst = cst5(src1);
+      end else begin
+        dec.rd1 = rd_reg(src1, W32, 1'b0);
+      end
+      dec.rd2 = rd_reg(src2, W32, x);
+      dec.wr = wr_reg(dst, W32, 3'(LAT_INT));
+    end else if (ls_is_lane_op(op)) begin
+      if (op[7:3] == GRP_SHLV || op[7:3] == GRP_SHRAV || op[7:3] == GRP_SHRLV) begin
+        dec.rd1 = rd_reg(src1, W32, 1'b0);
+      end else begin
+        dec.rd1 = rd_reg(src1, W64, 1'b0);
+      end
+      dec.rd2 = rd_reg(src2, W64, x);
+      dec.wr = wr_reg(dst, W64, 3'(LAT_INT));
+    end else if (ls_is_pack_op(op)) begin
+      if (!(op == OP_MVD || op == OP_UNPKLU || op == OP_UNPKHU || op == OP_UNPKL ||
+            op == OP_UNPKH)) begin
+        dec.rd1 = rd_reg(src1, W64, 1'b0);
+      end
+      dec.rd2 = rd_reg(src2, W64, x);
+      dec.wr = wr_reg(dst, W64, 3'(LAT_INT));
+    end else if (op == OP_FADD2 || op == OP_FSUB2) begin
+      dec.rd1 = rd_reg(src1, W64, 1'b0);
+      dec.rd2 = rd_reg(src2, W64, x);
+      dec.wr = wr_reg(dst, W64, 3'(LAT_FP));
+    end else if (op == OP_INTSP || op == OP_SPINT) begin
+      dec.rd2 = rd_reg(src2, W32, x);
+      dec.wr = wr_reg(dst, W32, 3'(LAT_FP));
+    end else if (is_s && op == OP_BREG) begin
+      dec.branch = BRK_REG;
+      dec.rd2 = rd_reg(src2, W32, x);
+    end else if (is_s && op == OP_BIRP) begin
+      dec.branch = BRK_IRP;
+    end else if (is_s && op == OP_BNRP) begin
+      dec.branch = BRK_NRP;
+    end else if (is_s && op == OP_MVCTO) begin
+      dec.mvc_to = 1'b1;
+      dec.ctl_num = dst;
+      dec.rd2 = rd_reg(src2, W32, x);
+    end else if (is_s && op == OP_MVCFR) begin
+      dec.mvc_from = 1'b1;
+      dec.ctl_num = src2;
+      dec.wr = wr_reg(dst, W32, 3'(LAT_INT));
+    end
+    return dec;
+  endfunction
+
+  // Decode of a .M slot
+  function automatic dec_t decode_m(input logic [31:0] instr);
+    dec_t dec;
+    logic [7:0] op;
+    logic [4:0] dst;
+    logic [4:0] src2;
+    logic [4:0] src1;
+    logic known;
+    width_e src1_width;
+    width_e src2_width;
+    width_e dst_width;
+
+    op = instr[F_OP_LO+:8];
+    dst = instr[F_DST_LO+:5];
+    src2 = instr[F_SRC2_LO+:5];
+    src1 = instr[F_SRC1_LO+:5];
+    dec = '0;
+    known = 1'b1;
+    src1_width = W128;
+    src2_width = W128;
+    dst_width = W128;
+
+    case (op)
+      OP_MPY4, OP_MPYU4, OP_MPYSU4, OP_FIRS4, OP_FIRS4A, OP_CMPY2, OP_MPY32F2, OP_MPY32UF2,
+      OP_FCMPY: begin
+        src1_width = W64;
+        src2_width = W64;
+      end
+      OP_MPYR8, OP_MPYUR8, OP_MPYL8, OP_DOTP4, OP_DOTP4A, OP_CMPYR4, OP_CMPYR4C, OP_MPY32L4,
+      OP_MPY32RH4, OP_FMPY4: ;
+      OP_CMATMPY, OP_CMATMPYA: src2_width = W64;
+      OP_CMATMPYR: begin
+        src2_width = W64;
+        dst_width = W64;
+      end
+      default: known = 1'b0;
+    endcase
+
+    if (known) begin
+      dec.rd1 = rd_reg(src1, src1_width, 1'b0);
+      dec.rd2 = rd_reg(src2, src2_width, (src2_width == W64) && instr[F_X]);
+      dec.wr = wr_reg(dst, dst_width, 3'(LAT_MUL));
+      dec.accumulates = m_accumulates(op);
+    end
+
+    // The FIR window is the whole quad that holds the pair src2, too wide for the cross path
+    if (op == OP_FIRS4 || op == OP_FIRS4A) begin
+      dec.rd2 = rd_reg({src2[4:2], 2'b00}, W128, 1'b0);
+    end
+    return dec;
+  endfunction
+
+  // Decode of a .D slot
+  function automatic dec_t decode_d(input logic [31:0] instr);
+    dec_t dec;
+    logic [7:0] op;
+    logic [4:0] dst;
+    logic [4:0] src2;
+    logic [4:0] src1;
+    width_e data_width;
+
+    op = instr[F_OP_LO+:8];
+    dst = instr[F_DST_LO+:5];
+    src2 = instr[F_SRC2_LO+:5];
+    src1 = instr[F_SRC1_LO+:5];
+    dec = '0;
+    dec.mem_type = mem_type_e'(op[5:3]);
+    dec.mode = addr_mode_e'(op[2:0]);
+
+    if (op[7]) begin
+      dec.mem = 1'b1;
+      dec.store = op[6];
+      data_width = (dec.mem_type == LD_DW || dec.mem_type == LD_NDW) ? W64 : W32;
+      if (op[2]) begin
+        dec.src1_cst = 1'b1;
+        dec.cst = cst5(src1);
+      end else begin
+        dec.rd1 = rd_reg(src1, W32, 1'b0);
+      end
+      dec.rd2 = rd_reg(src2, W32, 1'b0);
+      if (dec.mode == AM_PRE_REG || dec.mode == AM_POST_REG || dec.mode == AM_PRE_CST ||
+          dec.mode == AM_POST_CST) begin
+        dec.wr_base = wr_reg(src2, W32, 3'(LAT_INT));
+      end
+      if (op[6]) begin
+        dec.rd3 = rd_reg(dst, data_width, instr[F_X]);
+      end else begin
+        dec.wr = wr_reg(dst, data_width, 3'(LAT_LOAD));
+      end
+    end else begin
+      case (op)
+        OP_DADD, OP_DSUB: dec.rd1 = rd_reg(src1, W32, 1'b0);
+        OP_DADDK, OP_DSUBK: begin
+          dec.src1_cst = 1'b1;
+          dec.cst = cst5(src1);
+        end
+        default: ;
+      endcase
+      dec.rd2 = rd_reg(src2, W32, 1'b0);
+      dec.wr = wr_reg(dst, W32, 3'(LAT_INT));
+    end
+    return dec;
   endfunction
 
   // Compact instruction opcodes (bits [15:12])

@@ -6,8 +6,8 @@
 set timing_groups {
   {fetch_PG_PX registers {} cells {u_fetch.* u_expand.*}}
   {DP registers {} cells {u_dispatch.*}}
-  {DC registers {} cells {u_route.g_side*.g_opnd* u_route.g_side*.g_pred* u_pipe_ctrl.issue.e1_pkt* u_l?.u_lanes.dec* u_s?.u_lanes.dec*}}
-  {E1_integer registers {} cells {u_l?.res_* u_s?.res_* u_s?.move* u_s?.g_control.* u_d?.result_* u_route.e2_long*}}
+  {DC registers {} cells {u_route.g_side*.g_opnd* u_route.g_side*.g_pred* u_pipe_ctrl.issue.e1_pkt* g_decode*.u_decode.e1_dec* u_l?.u_lanes.dec* u_s?.u_lanes.dec*}}
+  {E1_integer registers {} cells {u_l?.res_* u_s?.res_* u_s?.move* u_d?.result_* u_route.e2_long*}}
   {E1_address registers {} cells {u_lsq_a.e2* u_lsq_b.e2*}}
   {E1_M_steer registers {} cells {u_m?.tile_* u_m?.e2_* u_m?.u_fp.e2_*}}
   {E2_M_tile cells {u_m?.tile_*} cells {u_m?.product*}}

@@ -9,8 +9,14 @@ module fdsp_cover
     // Issue stage
     input logic stall,
     input packet_t e1_pkt,
+    input dec_t [PACKET_UNITS-1:0] e1_dec,
     input logic [PACKET_UNITS-1:0] e1_pred,
     input logic e1_kill,
+
+    // Packet that DP registers into DC, with the address of each routed slot
+    input logic dp_load,
+    input logic [PACKET_UNITS-1:0] dp_routed,
+    input slot_t [PACKET_UNITS-1:0] dp_window,
 
     // Register-file write ports, side A then side B
     input wres_t [NUM_WPORTS-1:0] write_a,
@@ -88,8 +94,8 @@ module fdsp_cover
     return value;
   endfunction
 
-  function automatic logic side_of(input uop_t uop, input rd_spec_t spec);
-    return uop.pd.side ^ spec.xpath;
+  function automatic logic side_of(input int unsigned slot, input rd_spec_t spec);
+    return (slot >= UNITS_PER_SIDE) ^ spec.xpath;
   endfunction
 
   function automatic int words_of(input width_e width);
@@ -137,10 +143,10 @@ module fdsp_cover
     for (int s = 0; s < PACKET_UNITS; s++) begin
       fires[s] = e1_pkt.uop[s].valid && e1_pred[s];
     end
-    taken_now = (fires[SLOT_S1] && e1_pkt.uop[SLOT_S1].pd.branch != BRK_NONE) ||
-        (fires[SLOT_S2] && e1_pkt.uop[SLOT_S2].pd.branch != BRK_NONE);
-    return_now = (fires[SLOT_S1] && e1_pkt.uop[SLOT_S1].pd.branch inside {BRK_IRP, BRK_NRP}) ||
-        (fires[SLOT_S2] && e1_pkt.uop[SLOT_S2].pd.branch inside {BRK_IRP, BRK_NRP});
+    taken_now = (fires[SLOT_S1] && e1_dec[SLOT_S1].branch != BRK_NONE) ||
+        (fires[SLOT_S2] && e1_dec[SLOT_S2].branch != BRK_NONE);
+    return_now = (fires[SLOT_S1] && e1_dec[SLOT_S1].branch inside {BRK_IRP, BRK_NRP}) ||
+        (fires[SLOT_S2] && e1_dec[SLOT_S2].branch inside {BRK_IRP, BRK_NRP});
     mul_now = fires[SLOT_M1] || fires[SLOT_M2];
   end
 
@@ -151,14 +157,14 @@ module fdsp_cover
       rm_q  <= '0;
     end else if (commit) begin
       for (int s = 0; s < PACKET_UNITS; s++) begin
-        if (fires[s] && e1_pkt.uop[s].pd.mvc_to) begin
-          if (e1_pkt.uop[s].pd.ctl_num == CR_LMR) begin
-            sat_q <= shadow_view[side_of(e1_pkt.uop[s], e1_pkt.uop[s].pd.rd2)][
-                e1_pkt.uop[s].pd.rd2.reg_num][LMR_SAT];
+        if (fires[s] && e1_dec[s].mvc_to) begin
+          if (e1_dec[s].ctl_num == CR_LMR) begin
+            sat_q <= shadow_view[side_of(s, e1_dec[s].rd2)][
+                e1_dec[s].rd2.reg_num][LMR_SAT];
           end
-          if (e1_pkt.uop[s].pd.ctl_num == CR_FPCR) begin
-            rm_q <= shadow_view[side_of(e1_pkt.uop[s], e1_pkt.uop[s].pd.rd2)][
-                e1_pkt.uop[s].pd.rd2.reg_num][FPCR_RM_LO+:FPCR_RM_W];
+          if (e1_dec[s].ctl_num == CR_FPCR) begin
+            rm_q <= shadow_view[side_of(s, e1_dec[s].rd2)][
+                e1_dec[s].rd2.reg_num][FPCR_RM_LO+:FPCR_RM_W];
           end
         end
       end
@@ -209,19 +215,36 @@ module fdsp_cover
       (vector == VEC_FIELD_W'(VEC_NMI) || vector >= VEC_FIELD_W'(VEC_INT_FIRST));
 
   // Find a packet that continues into the next fetch packet after compact slots
+  logic dp_span;
+  logic dc_span_q;
+  logic e1_span_q;
+
   always_comb begin
     logic crosses;
     logic compact;
     crosses = 1'b0;
-    compact = e1_pkt.addr[1];
+    compact = dp_window[0].addr[1];
     for (int s = 0; s < PACKET_UNITS; s++) begin
-      if (e1_pkt.uop[s].valid) begin
-        if (e1_pkt.uop[s].addr[31:5] != e1_pkt.addr[31:5]) crosses = 1'b1;
-        else if (e1_pkt.uop[s].addr[1]) compact = 1'b1;
+      if (dp_routed[s]) begin
+        if (dp_window[s].addr[31:5] != dp_window[0].addr[31:5]) crosses = 1'b1;
+        else if (dp_window[s].addr[1]) compact = 1'b1;
       end
     end
-    span_compact = commit && crosses && compact;
+    dp_span = crosses && compact;
   end
+
+  // Follow the packet into E1 as DP and the pipeline control move it
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      dc_span_q <= 1'b0;
+      e1_span_q <= 1'b0;
+    end else if (!stall) begin
+      dc_span_q <= dp_load && dp_span;
+      e1_span_q <= dc_span_q && !e1_kill;
+    end
+  end
+
+  assign span_compact = commit && e1_span_q;
 
   // Find -32768 times -32768 in a saturating complex multiply
   always_comb begin
@@ -232,10 +255,10 @@ module fdsp_cover
     sat_min_product = 1'b0;
     for (int s = 0; s < PACKET_UNITS; s++) begin
       op = e1_pkt.uop[s].instr[F_OP_LO+:8];
-      src1 = read_quad(side_of(e1_pkt.uop[s], e1_pkt.uop[s].pd.rd1), e1_pkt.uop[s].pd.rd1.reg_num);
-      src2 = read_quad(side_of(e1_pkt.uop[s], e1_pkt.uop[s].pd.rd2), e1_pkt.uop[s].pd.rd2.reg_num);
+      src1 = read_quad(side_of(s, e1_dec[s].rd1), e1_dec[s].rd1.reg_num);
+      src2 = read_quad(side_of(s, e1_dec[s].rd2), e1_dec[s].rd2.reg_num);
       lanes = (op == OP_CMPY2) ? 2 : 4;
-      if (commit && sat_q && fires[s] && e1_pkt.uop[s].pd.unit == UNIT_M && op inside {OP_CMPY2, OP_CMPYR4, OP_CMPYR4C}) begin
+      if (commit && sat_q && fires[s] && unit_e'(s % UNITS_PER_SIDE) == UNIT_M && op inside {OP_CMPY2, OP_CMPYR4, OP_CMPYR4C}) begin
         for (int i = 0; i < lanes; i++) begin
           if ((src1[i][15:0] == MOST_NEGATIVE || src1[i][31:16] == MOST_NEGATIVE) &&
               (src2[i][15:0] == MOST_NEGATIVE || src2[i][31:16] == MOST_NEGATIVE)) begin
@@ -256,9 +279,9 @@ module fdsp_cover
     cancel_down = 1'b0;
     for (int s = 0; s < PACKET_UNITS; s++) begin
       op   = e1_pkt.uop[s].instr[F_OP_LO+:8];
-      src1 = read_quad(side_of(e1_pkt.uop[s], e1_pkt.uop[s].pd.rd1), e1_pkt.uop[s].pd.rd1.reg_num);
-      src2 = read_quad(side_of(e1_pkt.uop[s], e1_pkt.uop[s].pd.rd2), e1_pkt.uop[s].pd.rd2.reg_num);
-      if (commit && rm_q == RM_DOWN && fires[s] && e1_pkt.uop[s].pd.unit inside {UNIT_L, UNIT_S} &&
+      src1 = read_quad(side_of(s, e1_dec[s].rd1), e1_dec[s].rd1.reg_num);
+      src2 = read_quad(side_of(s, e1_dec[s].rd2), e1_dec[s].rd2.reg_num);
+      if (commit && rm_q == RM_DOWN && fires[s] && unit_e'(s % UNITS_PER_SIDE) inside {UNIT_L, UNIT_S} &&
           op inside {OP_FADD2, OP_FSUB2}) begin
         for (int i = 0; i < 2; i++) begin
           addend = (op == OP_FSUB2) ? {~src1[i][31], src1[i][30:0]} : src1[i];
@@ -357,8 +380,13 @@ bind fdsp_cluster fdsp_cover u_cover (
     .rst_n(rst_n),
     .stall(issue.stall),
     .e1_pkt(issue.e1_pkt),
+    .e1_dec(issue.e1_dec),
     .e1_pred(issue.e1_pred),
     .e1_kill(issue.e1_kill),
+    .dp_load(!issue.stall && !dpctl.flush && !dpctl.hold && !u_dispatch.continuing &&
+             u_dispatch.available),
+    .dp_routed(u_dispatch.is_instr),
+    .dp_window(u_dispatch.window),
     .write_a({
       wp_a_ld.res, wp_a_d.res, wp_a_m.res, wp_a_sf.res, wp_a_lf.res, wp_a_s.res, wp_a_l.res
     }),

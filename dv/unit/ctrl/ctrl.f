@@ -5,6 +5,7 @@
 ../../../rtl/fdsp_ctl_if.sv
 ../../../rtl/fdsp_dispatch.sv
 ../../../rtl/fdsp_pipe_ctrl.sv
+../../../rtl/fdsp_decode.sv
 ../../../rtl/fdsp_dispatch_checker.sv
 ../../../rtl/fdsp_pipe_ctrl_checker.sv
 fdsp_ctrl_tb_pkg.sv

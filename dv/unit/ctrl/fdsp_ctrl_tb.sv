@@ -138,6 +138,26 @@ module fdsp_ctrl_tb;
       .dpctl(dpctl.dp)
   );
 
+  dec_t [PACKET_UNITS-1:0] dc_dec;
+  dec_t [PACKET_UNITS-1:0] e1_dec;
+
+  for (genvar i = 0; i < PACKET_UNITS; i++) begin : g_decode
+    fdsp_decode #(
+        .SLOT(slot_e'(i))
+    ) u_decode (
+        .clk(clk),
+        .rst_n(rst_n),
+        .stall(issue.stall),
+        .kill(issue.e1_kill),
+        .uop(issue.dc_pkt.uop[i]),
+        .dc_dec(dc_dec[i]),
+        .e1_dec(e1_dec[i])
+    );
+  end
+
+  assign issue.dc_dec = dc_dec;
+  assign issue.e1_dec = e1_dec;
+
   fdsp_pipe_ctrl u_pipe_ctrl (
       .clk(clk),
       .rst_n(rst_n),
@@ -297,21 +317,24 @@ module fdsp_ctrl_tb;
     return instr[F_Z] ? value == 0 : value != 0;
   endfunction
 
-  function automatic s_drive_t s_unit(input uop_t uop, input logic pred, input logic [31:0] src2);
+  function automatic s_drive_t s_unit(input uop_t uop, input logic [31:0] target,
+                                      input logic pred, input logic [31:0] src2);
     s_drive_t drive;
+    predec_t pd;
     logic taken;
+    pd = predecode(uop.instr);
     taken = uop.valid && pred;
-    drive.br_valid = taken && uop.pd.branch != BRK_NONE;
-    case (uop.pd.branch)
+    drive.br_valid = taken && pd.branch != BRK_NONE;
+    case (pd.branch)
       BRK_IRP: drive.br_kind = BR_IRP;
       BRK_NRP: drive.br_kind = BR_NRP;
       default: drive.br_kind = BR_NORMAL;
     endcase
-    drive.br_target = uop.pd.branch == BRK_REG ? src2 & ~32'd1 : uop.addr + uop.pd.disp;
-    drive.mvc_valid = taken && uop.pd.mvc_to;
-    drive.mvc_num = uop.pd.ctl_num;
+    drive.br_target = pd.branch == BRK_REG ? src2 & ~32'd1 : target;
+    drive.mvc_valid = taken && pd.mvc_to;
+    drive.mvc_num = pd.ctl_num;
     drive.mvc_data = src2;
-    drive.rd_num = uop.pd.mvc_from ? uop.pd.ctl_num : 5'd0;
+    drive.rd_num = pd.mvc_from ? pd.ctl_num : 5'd0;
     return drive;
   endfunction
 
@@ -338,8 +361,10 @@ module fdsp_ctrl_tb;
     issue.e1_pkt.uop[SLOT_S2].instr[F_SIDE]^issue.e1_pkt.uop[SLOT_S2].instr[F_X],
     issue.e1_pkt.uop[SLOT_S2].instr[22:18]
   }];
-  assign s1_drive = s_unit(issue.e1_pkt.uop[SLOT_S1], issue.e1_pred[SLOT_S1], s1_src2);
-  assign s2_drive = s_unit(issue.e1_pkt.uop[SLOT_S2], issue.e1_pred[SLOT_S2], s2_src2);
+  assign s1_drive = s_unit(issue.e1_pkt.uop[SLOT_S1], issue.e1_pkt.branch_target[0],
+                           issue.e1_pred[SLOT_S1], s1_src2);
+  assign s2_drive = s_unit(issue.e1_pkt.uop[SLOT_S2], issue.e1_pkt.branch_target[1],
+                           issue.e1_pred[SLOT_S2], s2_src2);
 
   assign ctl_s1.br_valid = s1_drive.br_valid;
   assign ctl_s1.br_kind = s1_drive.br_kind;
@@ -729,18 +754,20 @@ module fdsp_ctrl_tb;
     for (int s = 0; s < 2; s++) begin
       slot_e slot;
       logic [31:0] got;
+      predec_t spd;
       slot = s == 0 ? SLOT_S1 : SLOT_S2;
       got  = s == 0 ? ctl_s1.rd_data : ctl_s2.rd_data;
-      if (pkt.uop[slot].valid && pkt.uop[slot].pd.mvc_from && issue.e1_pred[slot] &&
+      spd  = predecode(pkt.uop[slot].instr);
+      if (pkt.uop[slot].valid && spd.mvc_from && issue.e1_pred[slot] &&
           got != model_ctl_read(
-              pkt.uop[slot].pd.ctl_num
+              spd.ctl_num
           )) begin
         error($sformatf(
               "MVC read of control register %0d gives %08h, expected %08h",
-              pkt.uop[slot].pd.ctl_num,
+              spd.ctl_num,
               got,
               model_ctl_read(
-                  pkt.uop[slot].pd.ctl_num
+                  spd.ctl_num
               )
               ));
       end
@@ -749,9 +776,11 @@ module fdsp_ctrl_tb;
     // Count EFR reads that expect the internal-error bit
     for (int s = 0; s < 2; s++) begin
       slot_e slot;
+      predec_t spd;
       slot = s == 0 ? SLOT_S1 : SLOT_S2;
-      if (pkt.uop[slot].valid && pkt.uop[slot].pd.mvc_from && issue.e1_pred[slot] &&
-          pkt.uop[slot].pd.ctl_num == CR_EFR && m_efr[EFR_IERR]) begin
+      spd  = predecode(pkt.uop[slot].instr);
+      if (pkt.uop[slot].valid && spd.mvc_from && issue.e1_pred[slot] &&
+          spd.ctl_num == CR_EFR && m_efr[EFR_IERR]) begin
         ierr_reads++;
       end
     end

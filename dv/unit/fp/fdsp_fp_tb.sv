@@ -38,6 +38,39 @@ module fdsp_fp_tb;
   logic [3:0] fp_flags[UNITS];
 
   fdsp_issue_if issue ();
+
+  // Decode both packets as DC does, because the testbench drives E1 itself
+  dec_t [PACKET_UNITS-1:0] dc_dec;
+  dec_t [PACKET_UNITS-1:0] e1_dec;
+
+  for (genvar i = 0; i < PACKET_UNITS; i++) begin : g_decode
+    fdsp_decode #(
+        .SLOT(slot_e'(i))
+    ) u_dc_decode (
+        .clk(clk),
+        .rst_n(rst_n),
+        .stall(1'b1),
+        .kill(1'b0),
+        .uop(issue.dc_pkt.uop[i]),
+        .dc_dec(dc_dec[i]),
+        .e1_dec()
+    );
+
+    fdsp_decode #(
+        .SLOT(slot_e'(i))
+    ) u_e1_decode (
+        .clk(clk),
+        .rst_n(rst_n),
+        .stall(1'b1),
+        .kill(1'b0),
+        .uop(issue.e1_pkt.uop[i]),
+        .dc_dec(e1_dec[i]),
+        .e1_dec()
+    );
+  end
+
+  assign issue.dc_dec = dc_dec;
+  assign issue.e1_dec = e1_dec;
   fdsp_opnd_if opnd[UNITS] ();
   fdsp_wport_if wp[UNITS] ();
 
@@ -265,9 +298,6 @@ module fdsp_fp_tb;
     uop.valid = 1'b1;
     uop.instr = canon(3'd1, 1'(draw(1)), dst, src2, src1, 1'(draw(1)), job.op, kind,
                       SLOTS[unit] >= SLOT_L2);
-    uop.addr = {$urandom} & 32'hFFFF_FFFE;
-    uop.pd = predecode(uop.instr);
-    uop.pd.wr = wr_reg(dst, width, 3'(LAT_FP));
     return uop;
   endfunction
 
@@ -300,7 +330,6 @@ module fdsp_fp_tb;
     // Another slot carries a binary32 uop too, which neither unit may take
     packet.uop[SLOT_L2].valid = packet_valid;
     packet.uop[SLOT_L2].instr = canon(3'd0, 1'b0, 5'd2, 5'd4, 5'd6, 1'b0, OP_FADD2, UNIT_L, 1'b1);
-    packet.uop[SLOT_L2].pd = predecode(packet.uop[SLOT_L2].instr);
   endtask
 
   // Drive the E1 inputs of this cycle

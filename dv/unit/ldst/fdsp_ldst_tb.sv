@@ -16,6 +16,7 @@ module fdsp_ldst_tb
     logic pkt_valid;
     logic pred;
     logic kill;
+    logic after_reset;
     uop_t uop;
     uop_t other;
     logic [31:0] src1;
@@ -84,6 +85,39 @@ module fdsp_ldst_tb
   longint unsigned circular_count;
 
   fdsp_issue_if issue ();
+
+  // Decode both packets as DC does, because the testbench drives E1 itself
+  dec_t [PACKET_UNITS-1:0] dc_dec;
+  dec_t [PACKET_UNITS-1:0] e1_dec;
+
+  for (genvar i = 0; i < PACKET_UNITS; i++) begin : g_decode
+    fdsp_decode #(
+        .SLOT(slot_e'(i))
+    ) u_dc_decode (
+        .clk(clk),
+        .rst_n(rst_n),
+        .stall(1'b1),
+        .kill(1'b0),
+        .uop(issue.dc_pkt.uop[i]),
+        .dc_dec(dc_dec[i]),
+        .e1_dec()
+    );
+
+    fdsp_decode #(
+        .SLOT(slot_e'(i))
+    ) u_e1_decode (
+        .clk(clk),
+        .rst_n(rst_n),
+        .stall(1'b1),
+        .kill(1'b0),
+        .uop(issue.e1_pkt.uop[i]),
+        .dc_dec(e1_dec[i]),
+        .e1_dec()
+    );
+  end
+
+  assign issue.dc_dec = dc_dec;
+  assign issue.e1_dec = e1_dec;
   fdsp_opnd_if opnd ();
   fdsp_wport_if wp_d ();
   fdsp_wport_if wp_ld ();
@@ -218,6 +252,7 @@ module fdsp_ldst_tb
   // Build the next E1 slot
   function automatic stim_t draw_stim(input logic want_access, input logic side);
     stim_t stim;
+    predec_t pd;
     logic [7:0] op;
     logic [4:0] dst;
     logic [4:0] src2;
@@ -233,7 +268,6 @@ module fdsp_ldst_tb
     stim.pkt_valid = 1'b1;
     stim.pred = 1'b1;
     stim.uop.valid = 1'b1;
-    stim.uop.addr = $urandom() & ~32'd1;
     if (!want_access) begin
       pick = $urandom_range(99, 0);
       if (pick < 6) stim.pkt_valid = 1'b0;
@@ -276,8 +310,8 @@ module fdsp_ldst_tb
     end
 
     stim.uop.instr = canon(creg, z, dst, src2, src1, 1'b0, op, UNIT_D, side);
-    stim.uop.pd = predecode(stim.uop.instr);
-    if (stim.uop.pd.undef)
+    pd = predecode(stim.uop.instr);
+    if (pd.undef)
       fail($sformatf("testbench drew an undefined instruction %h", stim.uop.instr));
     return stim;
   endfunction
@@ -475,7 +509,7 @@ module fdsp_ldst_tb
         else if (cur.uop.valid && !cur.pred) cov_pred_false++;
         else if (cur.uop.valid && cur.kill) cov_kill++;
         if (cur.pkt_valid && cur.uop.valid && cur.pred && !cur.kill) begin
-          if (cur.uop.addr == 32'hFFFF_FFFE) cov_after_reset++;
+          if (cur.after_reset) cov_after_reset++;
           run_reference(cur);
         end
         amr_before = cur.amr;
@@ -487,7 +521,7 @@ module fdsp_ldst_tb
     if (!rst_n || !stall) begin
       if (force_access) begin
         next = draw_stim(1'b1, SLOT[2]);
-        next.uop.addr = 32'hFFFF_FFFE;
+        next.after_reset = 1'b1;
         generated++;
       end else if (drain || !rst_n) begin
         next = '0;

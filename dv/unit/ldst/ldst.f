@@ -2,6 +2,7 @@
 ../../../rtl/fdsp_issue_if.sv
 ../../../rtl/fdsp_opnd_if.sv
 ../../../rtl/fdsp_wport_if.sv
+../../../rtl/fdsp_decode.sv
 ../../../rtl/fdsp_dmem_if.sv
 ../../../rtl/fdsp_lsq_if.sv
 ../../../rtl/fdsp_d_unit.sv

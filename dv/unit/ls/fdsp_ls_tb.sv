@@ -35,6 +35,39 @@ module fdsp_ls_tb;
   logic sat_event_s;
 
   fdsp_issue_if issue ();
+
+  // Decode both packets as DC does, because the testbench drives E1 itself
+  dec_t [PACKET_UNITS-1:0] dc_dec;
+  dec_t [PACKET_UNITS-1:0] e1_dec;
+
+  for (genvar i = 0; i < PACKET_UNITS; i++) begin : g_decode
+    fdsp_decode #(
+        .SLOT(slot_e'(i))
+    ) u_dc_decode (
+        .clk(clk),
+        .rst_n(rst_n),
+        .stall(1'b1),
+        .kill(1'b0),
+        .uop(issue.dc_pkt.uop[i]),
+        .dc_dec(dc_dec[i]),
+        .e1_dec()
+    );
+
+    fdsp_decode #(
+        .SLOT(slot_e'(i))
+    ) u_e1_decode (
+        .clk(clk),
+        .rst_n(rst_n),
+        .stall(1'b1),
+        .kill(1'b0),
+        .uop(issue.e1_pkt.uop[i]),
+        .dc_dec(e1_dec[i]),
+        .e1_dec()
+    );
+  end
+
+  assign issue.dc_dec = dc_dec;
+  assign issue.e1_dec = e1_dec;
   fdsp_opnd_if opnd_l ();
   fdsp_opnd_if opnd_s ();
   fdsp_wport_if wp_l ();
@@ -459,9 +492,14 @@ module fdsp_ls_tb;
     uop_t u;
     u.valid = valid;
     u.instr = t.instr;
-    u.addr = t.addr;
-    u.pd = predecode(t.instr);
     return u;
+  endfunction
+
+  // Target that DP adds for the .S slot
+  function automatic logic [31:0] dp_target(test_t t);
+    predec_t pd;
+    pd = predecode(t.instr);
+    return t.addr + pd.disp;
   endfunction
 
   function automatic packet_t make_packet(bit valid, bit l_valid, test_t l, bit s_valid, test_t s);
@@ -471,6 +509,7 @@ module fdsp_ls_tb;
     p.nop_count = 4'd1;
     p.uop[SLOT_LU] = make_uop(l, l_valid);
     p.uop[SLOT_SU] = make_uop(s, s_valid);
+    p.branch_target[SLOT_SU[2]] = dp_target(s);
     return p;
   endfunction
 

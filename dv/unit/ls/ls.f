@@ -2,6 +2,7 @@
 ../../../rtl/fdsp_issue_if.sv
 ../../../rtl/fdsp_opnd_if.sv
 ../../../rtl/fdsp_wport_if.sv
+../../../rtl/fdsp_decode.sv
 ../../../rtl/fdsp_ctl_if.sv
 ../../../rtl/fdsp_ls_lanes.sv
 ../../../rtl/fdsp_ls_unit.sv

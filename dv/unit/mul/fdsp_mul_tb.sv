@@ -46,6 +46,39 @@ module fdsp_mul_tb;
   logic [3:0] fp_flags[UNITS];
 
   fdsp_issue_if issue ();
+
+  // Decode both packets as DC does, because the testbench drives E1 itself
+  dec_t [PACKET_UNITS-1:0] dc_dec;
+  dec_t [PACKET_UNITS-1:0] e1_dec;
+
+  for (genvar i = 0; i < PACKET_UNITS; i++) begin : g_decode
+    fdsp_decode #(
+        .SLOT(slot_e'(i))
+    ) u_dc_decode (
+        .clk(clk),
+        .rst_n(rst_n),
+        .stall(1'b1),
+        .kill(1'b0),
+        .uop(issue.dc_pkt.uop[i]),
+        .dc_dec(dc_dec[i]),
+        .e1_dec()
+    );
+
+    fdsp_decode #(
+        .SLOT(slot_e'(i))
+    ) u_e1_decode (
+        .clk(clk),
+        .rst_n(rst_n),
+        .stall(1'b1),
+        .kill(1'b0),
+        .uop(issue.e1_pkt.uop[i]),
+        .dc_dec(e1_dec[i]),
+        .e1_dec()
+    );
+  end
+
+  assign issue.dc_dec = dc_dec;
+  assign issue.e1_dec = e1_dec;
   fdsp_opnd_if opnd_m1 ();
   fdsp_opnd_if opnd_m2 ();
   fdsp_wport_if wp_m1 ();
@@ -683,6 +716,7 @@ module fdsp_mul_tb;
   // Decode of every .M opcode
   task automatic check_decode();
     predec_t pd;
+    dec_t dec;
     logic [7:0] op;
     int index;
     int checked;
@@ -710,6 +744,7 @@ module fdsp_mul_tb;
           if (n < 2) x = 1'b0;
         end
         pd = predecode(canon(3'd0, 1'b0, dst, src2, src1, x, op, UNIT_M, 1'(n % 2)));
+        dec = decode_m(canon(3'd0, 1'b0, dst, src2, src1, x, op, UNIT_M, 1'(n % 2)));
         checked++;
         if (index < 0) begin
           if (!pd.undef) begin
@@ -740,6 +775,15 @@ module fdsp_mul_tb;
           errors++;
           $error("[tb] %0s decodes with wrong operands: rd1 %p rd2 %p wr %p", op_names[index],
                  pd.rd1, pd.rd2, pd.wr);
+        end
+
+        // The DC decoder reads the same registers and marks the accumulating forms
+        if (!expect_undef && (dec.rd1 !== pd.rd1 || dec.rd2 !== pd.rd2 || dec.rd3.en ||
+                              dec.wr !== pd.wr || dec.wr_base.en || dec.src1_cst ||
+                              dec.accumulates !== (op inside {OP_DOTP4A, OP_FIRS4A, OP_CMATMPYA}))) begin
+          errors++;
+          $error("[tb] %0s DC decode differs: rd1 %p rd2 %p wr %p accumulates %0b",
+                 op_names[index], dec.rd1, dec.rd2, dec.wr, dec.accumulates);
         end
       end
     end
@@ -917,6 +961,7 @@ module fdsp_mul_tb;
 
   task automatic drive_e1();
     packet_t pkt;
+    predec_t pd;
     pkt = '0;
     pkt.valid = e1_pkt_valid;
     pkt.nop_count = 4'd1;
@@ -930,11 +975,10 @@ module fdsp_mul_tb;
       if (e1_valid[u]) begin
         pkt.uop[SLOTS[u]].valid = 1'b1;
         pkt.uop[SLOTS[u]].instr = e1_test[u].instr;
-        pkt.uop[SLOTS[u]].addr = {$urandom} & 32'hFFFF_FFFE;
-        pkt.uop[SLOTS[u]].pd = predecode(e1_test[u].instr);
+        pd = predecode(e1_test[u].instr);
         issue.e1_pred[SLOTS[u]] = e1_test[u].pred;
         if (e1_test[u].kill) issue.e1_kill = 1'b1;
-        if (pkt.uop[SLOTS[u]].pd.undef) begin
+        if (pd.undef) begin
           errors++;
           $error("[tb] test %0s encodes an undefined instruction %h", e1_test[u].group,
                  e1_test[u].instr);

@@ -3,6 +3,7 @@
 ../../../rtl/fdsp_issue_if.sv
 ../../../rtl/fdsp_opnd_if.sv
 ../../../rtl/fdsp_wport_if.sv
+../../../rtl/fdsp_decode.sv
 ../../../rtl/fdsp_acc_if.sv
 ../../../rtl/fdsp_m_tile.sv
 ../../../rtl/fdsp_m_steer.sv

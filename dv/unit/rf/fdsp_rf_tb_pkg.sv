@@ -3,7 +3,6 @@
 package fdsp_rf_tb_pkg;
   import fdsp_pkg::*;
 
-  localparam int unsigned SIDES = 2;
   localparam int unsigned MAX_DISTANCE = 6;
   localparam int unsigned HISTORY = 64;
   localparam int unsigned ERROR_LIMIT = 20;
@@ -21,10 +20,25 @@ package fdsp_rf_tb_pkg;
   localparam int unsigned ACC_PLAIN = 0;
   localparam int unsigned ACC_STALLED = 1;
 
+  // Routed slot with the decode that DC makes of it
+  typedef struct packed {
+    logic valid;
+    logic [31:0] instr;
+    dec_t pd;
+  } tb_uop_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [31:0] addr;
+    logic [3:0] nop_count;
+    cause_e cause;
+    tb_uop_t [PACKET_UNITS-1:0] uop;
+  } tb_packet_t;
+
   // Packet with the data its results will carry, and the accumulator reads of .M
   // instructions in E3 while the packet is in E1
   typedef struct packed {
-    packet_t pkt;
+    tb_packet_t pkt;
     logic [SIDES-1:0] acc_req;
     logic [SIDES-1:0][4:0] acc_num;
     logic [PACKET_UNITS-1:0][127:0] wr_data;
@@ -57,6 +71,31 @@ package fdsp_rf_tb_pkg;
     logic [2:0] count;
     int unsigned issued_at;
   } history_t;
+
+  // Packet as DP registers it into DC
+  function automatic packet_t dut_packet(input tb_packet_t pkt);
+    packet_t dut;
+    dut = '0;
+    dut.valid = pkt.valid;
+    dut.addr = pkt.addr;
+    dut.nop_count = pkt.nop_count;
+    dut.cause = pkt.cause;
+    for (int i = 0; i < PACKET_UNITS; i++) begin
+      dut.uop[i].valid = pkt.uop[i].valid;
+      dut.uop[i].instr = pkt.uop[i].instr;
+    end
+    return dut;
+  endfunction
+
+  // Decode of each slot, with the constant taken from the src1 field as DC does
+  function automatic dec_t [PACKET_UNITS-1:0] dut_decode(input tb_packet_t pkt);
+    dec_t [PACKET_UNITS-1:0] dec;
+    for (int i = 0; i < PACKET_UNITS; i++) begin
+      dec[i] = pkt.uop[i].pd;
+      if (dec[i].src1_cst) dec[i].cst = cst5(pkt.uop[i].instr[F_SRC1_LO+:5]);
+    end
+    return dec;
+  endfunction
 
   class fdsp_rf_env;
     // Random numbers, the same in every simulator for one seed
@@ -189,7 +228,7 @@ package fdsp_rf_tb_pkg;
       return value;
     endfunction
 
-    function logic model_pred(uop_t uop);
+    function logic model_pred(tb_uop_t uop);
       logic [2:0] creg;
       logic nonzero;
       creg = uop.instr[F_CREG_LO+:3];
@@ -204,7 +243,7 @@ package fdsp_rf_tb_pkg;
     function void compute_expected(tb_pkt_t entry);
       e1_kill = issue_packet(entry, 1'b0);
       for (int i = 0; i < PACKET_UNITS; i++) begin
-        uop_t uop;
+        tb_uop_t uop;
         logic side;
         uop = entry.pkt.uop[i];
         side = slot_side(i);
@@ -247,7 +286,7 @@ package fdsp_rf_tb_pkg;
 
     function void cover_packet(tb_pkt_t entry);
       for (int i = 0; i < PACKET_UNITS; i++) begin
-        uop_t uop;
+        tb_uop_t uop;
         logic side;
         logic [2:0] creg;
         rd_spec_t pred_spec;
@@ -335,7 +374,7 @@ package fdsp_rf_tb_pkg;
 
       collision = 1'b0;
       for (int i = 0; i < PACKET_UNITS; i++) begin
-        uop_t uop;
+        tb_uop_t uop;
         logic side;
         uop  = entry.pkt.uop[i];
         side = slot_side(i);
@@ -453,19 +492,17 @@ package fdsp_rf_tb_pkg;
       return entry;
     endfunction
 
-    function uop_t new_uop(int unsigned slot);
-      uop_t uop;
+    function tb_uop_t new_uop(int unsigned slot);
+      tb_uop_t uop;
       uop = '0;
       uop.valid = 1'b1;
       uop.instr = rand32();
       uop.instr[F_CREG_LO+:3] = CREG_NONE;
       uop.instr[F_Z] = 1'b0;
-      uop.pd.unit = slot_unit(slot);
-      uop.pd.side = slot_side(slot);
       return uop;
     endfunction
 
-    function void set_pred(inout uop_t uop, input logic side, input int unsigned num,
+    function void set_pred(inout tb_uop_t uop, input logic side, input int unsigned num,
                            input logic z);
       uop.instr[F_CREG_LO+:3] = 3'(side * 3 + num + 1);
       uop.instr[F_Z] = z;
@@ -514,7 +551,7 @@ package fdsp_rf_tb_pkg;
       end
 
       for (int i = 0; i < PACKET_UNITS; i++) begin
-        uop_t uop;
+        tb_uop_t uop;
         logic side;
         bit   xpath;
         side = slot_side(i);
@@ -600,7 +637,7 @@ package fdsp_rf_tb_pkg;
         if (!planned.exists(at + lat)) planned[at+lat] = '0;
         if ((planned[at+lat] & reg_mask(1'(side), num, 1)) == '0)
           for (int u = 0; u < 2; u++) begin
-            uop_t uop;
+            tb_uop_t uop;
             int unsigned slot;
             slot = side * 4 + u;
             uop = new_uop(slot);
@@ -618,7 +655,7 @@ package fdsp_rf_tb_pkg;
     // Producer through one port, then consumers at distances 1 to 6
     function void queue_distance_test(int unsigned side, wport_e port, int unsigned variant);
       tb_pkt_t entry;
-      uop_t uop;
+      tb_uop_t uop;
       width_e width;
       int unsigned slot;
       int unsigned other;
