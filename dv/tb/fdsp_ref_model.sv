@@ -71,6 +71,10 @@ package fdsp_ref_pkg;
   localparam int HW_GIE_RESTORE = 100;
   localparam int HW_NMIE_SET = 101;
 
+  // Flags of LMR.SATF and FPCR are queued with the cycle their result lands and are
+  // ORed into the register this many issue cycles later
+  localparam int FLAG_LAG = 1;
+
   localparam int WIDTH_32 = 0;
   localparam int WIDTH_64 = 1;
   localparam int WIDTH_128 = 2;
@@ -677,7 +681,8 @@ package fdsp_ref_pkg;
       // Hardware updates win over MVC and OR into sticky bits
       keep_ctl.delete();
       foreach (pending_hw[i]) begin
-        if (pending_hw[i].land == cycle) begin
+        if (pending_hw[i].land + (pending_hw[i].num inside {CTL_LMR, CTL_FPCR} ? FLAG_LAG : 0) ==
+            cycle) begin
           if (pending_hw[i].num == CTL_LMR) lmr |= pending_hw[i].value;
           else if (pending_hw[i].num == CTL_FPCR) fpcr |= pending_hw[i].value;
           else if (pending_hw[i].num == HW_GIE_RESTORE) csr[0] = pending_hw[i].value[0];
