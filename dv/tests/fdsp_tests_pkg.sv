@@ -319,7 +319,7 @@ package fdsp_tests_pkg;
         irq_latency_test created = new(name, seed);
         test = created;
       end
-      default: test = create_closure_test(name, seed);
+      default: test = null;
     endcase
     return test;
   endfunction
@@ -467,6 +467,7 @@ package fdsp_tests_pkg;
       default: test = create_irq_test(name, seed);
     endcase
     if (test == null) test = create_fe_flag_test(name, seed);
+    if (test == null) test = create_closure_test(name, seed);
     return test;
   endfunction
 
