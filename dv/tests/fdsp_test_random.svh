@@ -26,7 +26,6 @@ class random_illegal_test extends fdsp_test;
   int cause_counts[5];
   bit header_zero = 0;
   int header_zero_count = 0;
-  int undefined_count = 0;
 
   function new(string test_name, int unsigned test_seed);
     super.new(test_name, test_seed);
@@ -37,13 +36,12 @@ class random_illegal_test extends fdsp_test;
     return rng.range(0, 19);
   endfunction
 
-  // An undefined encoding, one of several kinds; the first two are FIRS4 and FIRS4A
-  // with x = 1, so that every seed draws them
+  // An undefined encoding, one of several kinds
   function void undefined_packet(ref word_t words[$]);
     int dst = any_dst();
-    int kind = undefined_count < 2 ? 11 + undefined_count : rng.range(0, 13);
-    undefined_count++;
-    case (kind)
+    case (rng.range(
+        0, 11
+    ))
       0: words.push_back(raw(4'hF, dst, 3, 4, 0, OPC_ADD, 0, 0));
       1: words.push_back(raw(4'h1, dst, 3, 4, 0, OPC_ADD, 1, 1));
       2: words.push_back(lane(OPC_ADDV, 8, U_L1, 2, 4, dst & ~1) + word_t'(3 << 4));
@@ -55,8 +53,6 @@ class random_illegal_test extends fdsp_test;
       8: words.push_back(nop(9));
       9: words.push_back(mvc_to(U_S1, CTL_IFR, dst));
       10: words.push_back(mvc_from(U_S2, 12, dst));
-      11: words.push_back(firs4(U_M1, 2 * rng.range(0, 9), 2 * rng.range(0, 9), dst & ~3, 1'b1));
-      12: words.push_back(firs4a(U_M2, 2 * rng.range(0, 9), 2 * rng.range(0, 9), dst & ~3, 1'b1));
       default: words.push_back(rr(OPC_DMV, U_D1, 3, 4, dst));
     endcase
     if (rng.chance(50)) words.push_back(rk(OPC_ADDK, U_L2, 1, 5, any_dst()));
@@ -84,6 +80,24 @@ class random_illegal_test extends fdsp_test;
     expect_exception(addr, 32 + 4 * lead, CAUSE_UNDEFINED);
     cause_counts[CAUSE_UNDEFINED]++;
     header_zero_count++;
+  endfunction
+
+  // FIRS4 and FIRS4A with x = 1 after the blocks. They draw from a generator of their
+  // own, so that the blocks stay the same program for each seed.
+  function void firs4_cross_packets();
+    fdsp_rng own = new(seed ^ 32'h0F15_4A01);
+    bit [31:0] addr;
+    for (int index = 0; index < 2; index++) begin
+      if (index == 0)
+        addr = prog.pkt(firs4(U_M1, 2 * own.range(0, 9), 2 * own.range(0, 9), 4 * own.range(0, 4),
+                              1'b1));
+      else
+        addr = prog.pkt(firs4a(U_M2, 2 * own.range(0, 9), 2 * own.range(0, 9), 4 * own.range(0, 4),
+                               1'b1));
+      expect_exception(addr, 4, CAUSE_UNDEFINED);
+      cause_counts[CAUSE_UNDEFINED]++;
+      void'(prog.pkt(nop(5)));
+    end
   endfunction
 
   // Build one illegal packet of the given cause; returns its address
@@ -160,6 +174,7 @@ class random_illegal_test extends fdsp_test;
       illegal_packet(block % 5);
       void'(prog.pkt(nop(5)));
     end
+    firs4_cross_packets();
     $display(
         "[%s] illegal packets by cause: undefined %0d (%0d headers without compact words), unit %0d, cross %0d, collision %0d, return %0d",
         name, cause_counts[0], header_zero_count, cause_counts[1], cause_counts[2], cause_counts[3],
