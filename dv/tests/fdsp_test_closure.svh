@@ -18,7 +18,12 @@ class random_layouts_test extends fdsp_test;
 
     // Every layout once, in random order, in runs of one to three header packets
     for (int layout = 1; layout < 128; layout++) layouts.push_back(layout);
-    layouts.shuffle();
+    for (int index = layouts.size() - 1; index > 0; index--) begin
+      int other = rng.range(0, index);
+      int keep = layouts[index];
+      layouts[index] = layouts[other];
+      layouts[other] = keep;
+    end
     while (layouts.size() > 0) begin
       for (int index = rng.range(0, 3); index > 0; index--) generator.packet();
       generator.header_start();

@@ -104,7 +104,7 @@ data memory, as the requirements state them.
 | Synthesis, ASAP7 RVT, slow corner, 2.5 ns | no negative setup slack | +7 ps by the synthesis tool's layout estimate; -284 ps (E2 tile) with ideal clocks before buffering; 275,007 cells, 28,975 flops, 36,795 um2 | `make synth` |
 | Mutants | every one killed, at most two waived | 29 of 30 killed; m004 proved equivalent (after elaboration); none waived | `make mutants` |
 | Formal proofs | pass | dispatch order and packet size, result latency of .L, .S, .M, binary32 and .D/loads, load/store transfers under stall: all proved unbounded | `make formal` |
-| Line and branch coverage | 90% each | lines 97.5% and branches 95.1% of `rtl/` before exclusions, 100% after the 86 listed exclusions; all 18 cover points hit | `make coverage` |
+| Line and branch coverage | 90% each | lines 97.5% and branches 95.2% of `rtl/` before exclusions, 100% after the 86 listed exclusions; all 71 cover points hit, without the data of the tests in `dv/known_failures.txt` | `make coverage` |
 
 The random-wait program-memory runs are reported and not held to the requirements, which are
 stated for zero-wait memories. The program-memory model delivers about 0.43 fetch packets per
