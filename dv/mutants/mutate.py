@@ -12,7 +12,9 @@ import tempfile
 
 HEADER = ["id", "file", "line", "operator", "old", "new", "test", "next"]
 NOTICE = "# Deliberate test bugs. Each row is applied to a copy of rtl/ and never to the design itself."
-CONTROL_UNITS = {"fdsp_fetch", "fdsp_expand", "fdsp_dispatch", "fdsp_pipe_ctrl", "fdsp_lsq"}
+CONTROL_UNITS = {"fdsp_fetch", "fdsp_expand", "fdsp_dispatch", "fdsp_pipe_ctrl", "fdsp_lsq", "fdsp_decode"}
+# The package is drawn from only by function (fdsp_pkg:decode_ls), and its decode functions are control
+CONTROL_FILES = CONTROL_UNITS | {"fdsp_pkg"}
 SKIP_START = re.compile(
     r"^\s*(module|endmodule|import|input|output|inout|parameter|localparam|typedef|logic|wire|"
     r"function|endfunction|task|endtask|interface|modport|`)\b"
@@ -69,8 +71,9 @@ OPERATORS = [
 ]
 
 
-def code_lines(path):
+def code_lines(path, functions=None):
     in_block_comment = False
+    inside = None
     with open(path) as source:
         for number, line in enumerate(source, 1):
             text = line.rstrip("\n")
@@ -81,6 +84,18 @@ def code_lines(path):
             if text.lstrip().startswith("/*"):
                 in_block_comment = "*/" not in text
                 continue
+
+            # Keep only the bodies of the named functions, where names are given
+            if functions is not None:
+                opened = re.match(r"^\s*function\b.*?\b([A-Za-z_][A-Za-z0-9_]*)\s*\(", text)
+                if opened:
+                    inside = opened.group(1)
+                    continue
+                if re.match(r"^\s*endfunction\b", text):
+                    inside = None
+                    continue
+                if inside not in functions:
+                    continue
             yield number, text
 
 
@@ -129,23 +144,35 @@ def shuffle(items, count, seed):
 def draw(args):
     table = read_table(args.table)
     taken = {(row["file"], row["old"]) for row in table}
-    units = dict(pair.split("=", 1) for pair in args.units)
+    units = [pair.split("=", 1) for pair in args.units]
 
     # Collect candidate lines of each class
     candidates = {True: {}, False: {}}
-    for unit, test in sorted(units.items()):
+    for unit, test in sorted(units):
+        unit, _, names = unit.partition(":")
+        functions = set(names.split(",")) if names else None
+        if unit == "fdsp_pkg" and functions is None:
+            sys.exit("fdsp_pkg is drawn from by function only, e.g. fdsp_pkg:decode_ls=ls_s1")
         path = os.path.join(args.rtl, unit + ".sv")
         file_name = os.path.join("rtl", unit + ".sv")
-        for number, text in code_lines(path):
+        for number, text in code_lines(path, functions):
             if mutations(text) and (file_name, text.strip()) not in taken:
                 key = f"{file_name}:{number}"
-                candidates[unit in CONTROL_UNITS][key] = (file_name, number, text, test)
-    control_count = args.count // 2
+                candidates[unit in CONTROL_FILES][key] = (file_name, number, text, test)
     print(f"candidates: {len(candidates[True])} control lines, {len(candidates[False])} other lines")
+
+    # Split the count between the classes, unless the units given are all of one class
+    if args.quota or not candidates[False]:
+        control_count = args.count if candidates[True] else 0
+    else:
+        control_count = args.count // 2
+    if args.quota and candidates[True] and candidates[False]:
+        sys.exit("--quota draws for one unit, whose files must all be control or all other logic")
 
     # Draw the lines and pick each fault
     chosen = shuffle(sorted(candidates[True]), control_count, args.seed)
-    chosen += shuffle(sorted(candidates[False]), args.count - control_count, args.seed)
+    if args.count > control_count:
+        chosen += shuffle(sorted(candidates[False]), args.count - control_count, args.seed)
     next_id = 1 + max([int(row["id"][1:]) for row in table] or [0])
     if len(chosen) < args.count:
         print(f"only {len(chosen)} of {args.count} lines could be drawn")
@@ -173,7 +200,7 @@ def draw(args):
 
 
 def unit_class(key):
-    return os.path.basename(key.split(":")[0])[: -len(".sv")] in CONTROL_UNITS
+    return os.path.basename(key.split(":")[0])[: -len(".sv")] in CONTROL_FILES
 
 
 def apply(args):
@@ -231,7 +258,10 @@ def main():
     draw_parser.add_argument("--rtl", default="rtl")
     draw_parser.add_argument("--count", type=int, default=30)
     draw_parser.add_argument("--seed", type=int, required=True)
-    draw_parser.add_argument("units", nargs="+", metavar="UNIT=TEST", help="e.g. fdsp_lsq=ldst_basic")
+    draw_parser.add_argument("--quota", action="store_true",
+                             help="draw all COUNT lines from the one unit given by its files")
+    draw_parser.add_argument("units", nargs="+", metavar="UNIT[:FUNCTION,...]=TEST",
+                             help="e.g. fdsp_lsq=ldst_s1 or fdsp_pkg:decode_m=mul_s1")
 
     apply_parser = commands.add_parser("apply", help="apply one row to a copy of the tree")
     apply_parser.add_argument("table")
