@@ -118,6 +118,22 @@ module fdsp_ldst_tb
 
   assign issue.dc_dec = dc_dec;
   assign issue.e1_dec = e1_dec;
+
+  // Decoder of the unit's own slot, driven alone by the decode check
+  uop_t probe_uop;
+  dec_t probe_dec;
+
+  fdsp_decode #(
+      .SLOT(SLOT)
+  ) u_probe_decode (
+      .clk(clk),
+      .rst_n(rst_n),
+      .stall(1'b1),
+      .kill(1'b0),
+      .uop(probe_uop),
+      .dc_dec(probe_dec),
+      .e1_dec()
+  );
   fdsp_opnd_if opnd ();
   fdsp_wport_if wp_d ();
   fdsp_wport_if wp_ld ();
@@ -497,10 +513,11 @@ module fdsp_ldst_tb
       if (dmem.req && dmem.gnt && ext_stall) cov_grant_in_stall++;
       if (stall && !ext_stall && !dmem.req) cov_e5_wait++;
       if (stall && dmem.rvalid) cov_rvalid_in_stall++;
-      if (stall) begin
+      if ($isunknown(stall_req)) fail("stall request unknown out of reset");
+      if (stall !== 1'b0) begin
         stall_cycles++;
         stalled_run++;
-        if (stalled_run > HANG_LIMIT) $fatal(1, "stalled for %0d cycles", stalled_run);
+        if (stalled_run > HANG_LIMIT) $fatal(1, "no issue for %0d cycles", stalled_run);
       end else begin
         stalled_run = 0;
         check_port("wp_d", wp_d.res, expect_d);
@@ -611,6 +628,102 @@ module fdsp_ldst_tb
       fail($sformatf("%0d transfers on the port, want %0d", u_mem.transfers, expected_transfers));
     end
     $display("memory: %0d bytes compared, %0d transfers", compared, u_mem.transfers);
+  endtask
+
+  // Compare one register read of the DC decode
+  function automatic void check_read(input string what, input logic [31:0] instr,
+                                     input rd_spec_t got, input logic en, input logic [4:0] num,
+                                     input width_e width, input logic xpath);
+    if (got.en !== en || (en && (got.reg_num !== num || got.width !== width ||
+                                 got.xpath !== xpath))) begin
+      fail($sformatf("decode of %h: %s %p, want en %0b r%0d width %0d x %0b", instr, what, got, en,
+                     num, width, xpath));
+    end
+  endfunction
+
+  // Compare one register write of the DC decode
+  function automatic void check_write(input string what, input logic [31:0] instr,
+                                      input wr_spec_t got, input logic en, input logic [4:0] num,
+                                      input width_e width, input logic [2:0] lat);
+    if (got.en !== en || (en && (got.reg_num !== num || got.width !== width ||
+                                 got.lat !== lat))) begin
+      fail($sformatf("decode of %h: %s %p, want en %0b r%0d width %0d latency %0d", instr, what,
+                     got, en, num, width, lat));
+    end
+  endfunction
+
+  // DC decode of every defined .D encoding, and of an empty slot
+  task automatic check_decode();
+    logic [7:0] op;
+    logic [4:0] dst;
+    logic [4:0] src2;
+    logic [4:0] src1;
+    logic x;
+    logic is_mem;
+    logic store;
+    logic pair;
+    logic cst_offset;
+    logic base_update;
+    int unsigned checked;
+
+    checked = 0;
+    for (int code = 0; code < 256; code++) begin
+      op = 8'(code);
+      is_mem = op[7];
+      store = is_mem && op[6];
+
+      // Keep to the defined encodings
+      if (!is_mem && code > 4) continue;
+      if (is_mem && (op[2:0] == 3'd3 || op[2:0] == 3'd7)) continue;
+      if (store && (op[5:3] == 3'(LD_BU) || op[5:3] == 3'(LD_HU))) continue;
+      pair = is_mem && (op[5:3] == 3'(LD_DW) || op[5:3] == 3'(LD_NDW));
+      cst_offset = is_mem ? op[2] : (op == OP_DADDK || op == OP_DSUBK);
+      base_update = is_mem && (op[1:0] == 2'd1 || op[1:0] == 2'd2);
+
+      for (int n = 0; n < 8; n++) begin
+        dst = 5'($urandom_range(31, 0));
+        src2 = 5'($urandom_range(31, 0));
+        src1 = (op == OP_DMV) ? 5'd0 : 5'($urandom_range(31, 0));
+        x = store && 1'($urandom_range(1, 0));
+        if (pair) dst[0] = 1'b0;
+        probe_uop.valid = 1'b1;
+        probe_uop.instr = canon(3'(CREG_NONE), 1'b0, dst, src2, src1, x, op, UNIT_D, SLOT[2]);
+        #1;
+        checked++;
+
+        check_read("rd1", probe_uop.instr, probe_dec.rd1, !cst_offset && op != OP_DMV, src1, W32,
+                   1'b0);
+        check_read("rd2", probe_uop.instr, probe_dec.rd2, 1'b1, src2, W32, 1'b0);
+        check_read("rd3", probe_uop.instr, probe_dec.rd3, store, dst, pair ? W64 : W32, x);
+        check_write("wr", probe_uop.instr, probe_dec.wr, !store, dst, pair ? W64 : W32,
+                    is_mem ? 3'd5 : 3'd1);
+        check_write("base update", probe_uop.instr, probe_dec.wr_base, base_update, src2, W32,
+                    3'd1);
+        if (probe_dec.src1_cst !== cst_offset || (cst_offset && probe_dec.cst !== sext5(src1))) begin
+          fail($sformatf("decode of %h: constant %0b %h, want %0b %h", probe_uop.instr,
+                         probe_dec.src1_cst, probe_dec.cst, cst_offset, sext5(src1)));
+        end
+        if (probe_dec.mem !== is_mem || probe_dec.store !== store ||
+            (is_mem && (probe_dec.mem_type !== mem_type_e'(op[5:3]) ||
+                        probe_dec.mode !== addr_mode_e'(op[2:0]))) ||
+            probe_dec.branch !== BRK_NONE || probe_dec.mvc_to || probe_dec.mvc_from ||
+            probe_dec.accumulates) begin
+          fail($sformatf("decode of %h: mem %0b store %0b type %0d mode %0d branch %0d",
+                         probe_uop.instr, probe_dec.mem, probe_dec.store, probe_dec.mem_type,
+                         probe_dec.mode, probe_dec.branch));
+        end
+
+        // The same word in an empty slot enables nothing
+        probe_uop.valid = 1'b0;
+        #1;
+        if (probe_dec.rd1.en || probe_dec.rd2.en || probe_dec.rd3.en || probe_dec.wr.en ||
+            probe_dec.wr_base.en || probe_dec.src1_cst || probe_dec.mem || probe_dec.store ||
+            probe_dec.branch != BRK_NONE) begin
+          fail($sformatf("decode of %h in an empty slot enables %p", probe_uop.instr, probe_dec));
+        end
+      end
+    end
+    $display("decode: %0d .D encodings checked", checked);
   endtask
 
   // Report every coverage bin never hit
@@ -760,6 +873,9 @@ module fdsp_ldst_tb
     amr_now = draw_amr();
     amr_before = '0;
     circular_count = 0;
+
+    probe_uop = '0;
+    check_decode();
 
     $display("reset");
     apply_reset(3);
