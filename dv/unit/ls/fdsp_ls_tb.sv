@@ -68,6 +68,34 @@ module fdsp_ls_tb;
 
   assign issue.dc_dec = dc_dec;
   assign issue.e1_dec = e1_dec;
+
+  // Decoders of one .L and one .S slot, driven alone by the decode check
+  uop_t [1:0] probe_uop;
+  dec_t [1:0] probe_dec;
+
+  fdsp_decode #(
+      .SLOT(SLOT_LU)
+  ) u_probe_l (
+      .clk(clk),
+      .rst_n(rst_n),
+      .stall(1'b1),
+      .kill(1'b0),
+      .uop(probe_uop[0]),
+      .dc_dec(probe_dec[0]),
+      .e1_dec()
+  );
+
+  fdsp_decode #(
+      .SLOT(SLOT_SU)
+  ) u_probe_s (
+      .clk(clk),
+      .rst_n(rst_n),
+      .stall(1'b1),
+      .kill(1'b0),
+      .uop(probe_uop[1]),
+      .dc_dec(probe_dec[1]),
+      .e1_dec()
+  );
   fdsp_opnd_if opnd_l ();
   fdsp_opnd_if opnd_s ();
   fdsp_wport_if wp_l ();
@@ -603,6 +631,212 @@ module fdsp_ls_tb;
     end
   endtask
 
+  // Expected DC decode of one register read or write
+  typedef struct packed {
+    logic en;
+    logic [4:0] reg_num;
+    width_e width;
+    logic xpath;
+  } want_read_t;
+
+  function automatic want_read_t want_reg(logic [4:0] num, width_e width, logic xpath);
+    return '{en: 1'b1, reg_num: num, width: width, xpath: xpath};
+  endfunction
+
+  function automatic bit read_differs(rd_spec_t got, want_read_t want);
+    return got.en !== want.en ||
+        (want.en && (got.reg_num !== want.reg_num || got.width !== want.width ||
+                     got.xpath !== want.xpath));
+  endfunction
+
+  // DC decode of every defined .L and .S register-format opcode and of the .S formats.
+  // The classes follow the opcode tables of the instruction set, in hex.
+  task automatic check_decode();
+    logic [7:0] op;
+    logic [4:0] dst;
+    logic [4:0] src2;
+    logic [4:0] src1;
+    logic [15:0] cst16;
+    logic x;
+    logic [31:0] instr;
+    want_read_t want_rd1;
+    want_read_t want_rd2;
+    want_read_t want_wr;
+    logic [2:0] want_lat;
+    logic want_cst_en;
+    logic [31:0] want_cst;
+    branch_e want_branch;
+    logic want_mvc_to;
+    logic want_mvc_from;
+    logic [4:0] want_ctl;
+    bit defined;
+    bit ignore_rd1;
+    bit pair1;
+    bit pair2;
+    bit pair_dst;
+    int checked;
+    dec_t got;
+    logic [4:0] control_regs[] = '{CR_CSR, CR_IER, CR_AMR, CR_FPCR, CR_LMR};
+
+    checked = 0;
+    for (int is_s = 0; is_s < 2; is_s++) begin
+      for (int code = 0; code < 256; code++) begin
+        op = 8'(code);
+        for (int n = 0; n < 4; n++) begin
+          want_rd1 = '0;
+          want_rd2 = '0;
+          want_wr = '0;
+          want_lat = 3'd1;
+          want_cst_en = 1'b0;
+          want_cst = '0;
+          want_branch = BRK_NONE;
+          want_mvc_to = 1'b0;
+          want_mvc_from = 1'b0;
+          want_ctl = '0;
+          defined = 1'b1;
+          ignore_rd1 = 1'b0;
+          pair1 = 1'b0;
+          pair2 = 1'b0;
+          pair_dst = 1'b0;
+          dst = 5'(draw(5));
+          src2 = 5'(draw(5));
+          src1 = 5'(draw(5));
+          cst16 = 16'(draw(16));
+          x = 1'(draw(1));
+
+          if (is_s && op[2:0] >= 3'd5) begin
+            // .S formats
+            x = 1'b0;
+            if (op[2:0] == 3'd6) begin
+              want_wr = want_reg(dst, W32, 1'b0);
+              want_cst = {{16{cst16[15]}}, cst16};
+            end else if (op[2:0] == 3'd5) begin
+              want_rd2 = want_reg(dst, W32, 1'b0);
+              want_wr = want_reg(dst, W32, 1'b0);
+              want_cst = {cst16, 16'd0};
+            end else begin
+              want_branch = BRK_DISP;
+            end
+          end else if (op inside {8'h08, 8'h0A, 8'h10, 8'h12, 8'h14, 8'h18, 8'h20, 8'h22, 8'h28,
+                                  8'h30, 8'h32, 8'h38, 8'h3A, 8'h3C, 8'h40, 8'h41, 8'h42, 8'h43,
+                                  8'h48, 8'h50, 8'h51, 8'h52, 8'h53}) begin
+            // Scalar, register src1
+            want_rd1 = want_reg(src1, W32, 1'b0);
+            ignore_rd1 = op == 8'h48;
+            want_rd2 = want_reg(src2, W32, x);
+            want_wr = want_reg(dst, W32, 1'b0);
+          end else if (op inside {8'h09, 8'h0B, 8'h11, 8'h13, 8'h19, 8'h21, 8'h23, 8'h29, 8'h31,
+                                  8'h33, 8'h39, 8'h3B}) begin
+            // Scalar K forms
+            want_cst_en = 1'b1;
+            want_cst = {{27{src1[4]}}, src1};
+            want_rd2 = want_reg(src2, W32, x);
+            want_wr = want_reg(dst, W32, 1'b0);
+          end else if (op >= 8'h60 && op <= 8'hCA && op[2:0] <= 3'd2) begin
+            // Lane forms, the shifts with a single count register
+            pair1 = !(op[7:3] inside {5'h17, 5'h18, 5'h19});
+            if (!pair1) want_rd1 = want_reg(src1, W32, 1'b0);
+            pair2 = 1'b1;
+            pair_dst = 1'b1;
+          end else if (op inside {8'h49, 8'hD8, 8'hD9, 8'hDA, 8'hDB}) begin
+            // Pair moves and unpacks, no src1
+            src1 = '0;
+            pair2 = 1'b1;
+            pair_dst = 1'b1;
+          end else if (op inside {8'hD0, 8'hD1, 8'hE0, 8'hE1, 8'hE8, 8'hE9}) begin
+            // Packs and the binary32 pair forms
+            pair1 = 1'b1;
+            pair2 = 1'b1;
+            pair_dst = 1'b1;
+            if (op[3]) want_lat = 3'd4;
+          end else if (op inside {8'hEA, 8'hEB}) begin
+            // Binary32 conversions
+            src1 = '0;
+            want_rd2 = want_reg(src2, W32, x);
+            want_wr = want_reg(dst, W32, 1'b0);
+            want_lat = 3'd4;
+          end else if (is_s && op == 8'hF0) begin
+            dst = '0;
+            src1 = '0;
+            want_branch = BRK_REG;
+            want_rd2 = want_reg(src2, W32, x);
+          end else if (is_s && (op == 8'hF1 || op == 8'hF2)) begin
+            dst = '0;
+            src2 = '0;
+            src1 = '0;
+            x = 1'b0;
+            want_branch = (op == 8'hF1) ? BRK_IRP : BRK_NRP;
+          end else if (is_s && op == 8'hF3) begin
+            dst = control_regs[draw(2)];
+            src1 = '0;
+            want_mvc_to = 1'b1;
+            want_ctl = dst;
+            want_rd2 = want_reg(src2, W32, x);
+          end else if (is_s && op == 8'hF4) begin
+            src2 = control_regs[draw(2)];
+            src1 = '0;
+            x = 1'b0;
+            want_mvc_from = 1'b1;
+            want_ctl = src2;
+            want_wr = want_reg(dst, W32, 1'b0);
+          end else begin
+            defined = 1'b0;
+          end
+          if (!defined) break;
+
+          // Pair operands take even registers
+          if (pair1) begin
+            src1[0] = 1'b0;
+            want_rd1 = want_reg(src1, W64, 1'b0);
+          end else if (want_rd1.en) begin
+            want_rd1.reg_num = src1;
+          end
+          if (pair2) begin
+            src2[0] = 1'b0;
+            want_rd2 = want_reg(src2, W64, x);
+          end else if (want_rd2.en) begin
+            want_rd2.reg_num = src2;
+          end
+          if (pair_dst) begin
+            dst[0] = 1'b0;
+            want_wr = want_reg(dst, W64, 1'b0);
+          end else if (want_wr.en) begin
+            want_wr.reg_num = dst;
+          end
+          if (is_s && op[2:0] >= 3'd5) begin
+            instr = {3'd0, 1'b0, dst, cst16, op[2:0], 2'(UNIT_S), 1'b0, 1'b0};
+            if (op[2:0] == 3'd5) want_rd2.reg_num = dst;
+          end else begin
+            instr = encode(op, is_s ? UNIT_S : UNIT_L, 1'(draw(1)), dst, src2, src1, x);
+          end
+
+          probe_uop[is_s].valid = 1'b1;
+          probe_uop[is_s].instr = instr;
+          #1;
+          got = probe_dec[is_s];
+          checked++;
+          if ((!ignore_rd1 && read_differs(got.rd1, want_rd1)) || read_differs(got.rd2, want_rd2) ||
+              got.rd3.en !== 1'b0 || got.wr.en !== want_wr.en ||
+              (want_wr.en && (got.wr.reg_num !== want_wr.reg_num ||
+                              got.wr.width !== want_wr.width || got.wr.lat !== want_lat)) ||
+              got.wr_base.en !== 1'b0 || got.src1_cst !== want_cst_en ||
+              ((want_cst_en || (is_s && op[2:0] inside {3'd5, 3'd6})) && got.cst !== want_cst) ||
+              got.branch !== want_branch || got.mvc_to !== want_mvc_to ||
+              got.mvc_from !== want_mvc_from ||
+              ((want_mvc_to || want_mvc_from) && got.ctl_num !== want_ctl) ||
+              got.mem !== 1'b0 || got.store !== 1'b0) begin
+            errors++;
+            $error("[tb] %0s decode of %h (op %h): rd1 %p rd2 %p wr %p cst %0b %h branch %0d mvc %0b%0b %0d",
+                   is_s ? ".S" : ".L", instr, op, got.rd1, got.rd2, got.wr, got.src1_cst, got.cst,
+                   got.branch, got.mvc_to, got.mvc_from, got.ctl_num);
+          end
+        end
+      end
+    end
+    probe_uop = '0;
+    $display("[tb] checked the DC decode of %0d .L and .S encodings", checked);
+  endtask
+
   task automatic check_l_quiet();
     if (ctl_l.br_valid !== 1'b0 || ctl_l.mvc_valid !== 1'b0 || ctl_l.br_target !== '0 ||
         ctl_l.mvc_num !== '0 || ctl_l.mvc_data !== '0 || ctl_l.rd_num !== '0) begin
@@ -821,6 +1055,9 @@ module fdsp_ls_tb;
         "RSPACK",
         "SPACK"
     };
+
+    probe_uop = '0;
+    check_decode();
 
     // Queue the tests
     foreach (scalar_ops[i]) queue_scalar(scalar_ops[i], scalar_names[i], count);
