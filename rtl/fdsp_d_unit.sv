@@ -33,7 +33,6 @@ module fdsp_d_unit
   logic post_modify;
   logic [XLEN-1:0] base;
   logic [XLEN-1:0] offset;
-  logic [XLEN-1:0] scaled_offset;
   logic [4:0] base_num;
   logic [7:0][1:0] reg_modes;
   amr_mode_e amr_mode;
@@ -41,7 +40,11 @@ module fdsp_d_unit
   logic [AMR_BK_W-1:0] block_n;
   logic [XLEN-1:0] block_mask;
   logic [XLEN-1:0] sum;
+  logic subtract;
   logic [XLEN-1:0] modified_addr;
+  logic [XLEN-1:0] keep;
+  logic [XLEN-1:0] take_sum;
+  logic [XLEN-1:0] take_base;
   logic [XLEN-1:0] access_addr;
   logic [XLEN-1:0] arith_result;
   logic result_valid;
@@ -63,17 +66,9 @@ module fdsp_d_unit
   assign mode = issue.e1_dec[SLOT].mode;
   assign post_modify = (mode == AM_POST_REG) || (mode == AM_POST_CST);
   assign base = opnd.src2[XLEN-1:0];
-  assign offset = opnd.src1[XLEN-1:0];
 
-  // Scale the offset by the access size
-  always_comb begin
-    case (mem_type)
-      LD_B, LD_BU: scaled_offset = offset;
-      LD_H, LD_HU: scaled_offset = {offset[XLEN-2:0], 1'b0};
-      LD_W, LD_NW: scaled_offset = {offset[XLEN-3:0], 2'b00};
-      default: scaled_offset = {offset[XLEN-4:0], 3'b000};
-    endcase
-  end
+  // Operand routing scales the offset of an access by its size in DC
+  assign offset = opnd.src1[XLEN-1:0];
 
   // Look up the addressing mode of the base register
   assign base_num = issue.e1_pkt.uop[SLOT].instr[F_SRC2_LO+:5];
@@ -95,28 +90,33 @@ module fdsp_d_unit
     end
   end
 
-  // Add, then take the bits above the block from the base.
-  // The mask depends only on AMR and the instruction, so it settles beside the adder.
-  assign sum = base + scaled_offset;
+  // Add, or subtract for DSUB, then take the bits above the block from the base
+  assign subtract = issue.e1_dec[SLOT].subtract;
+  assign sum = base + (offset ^ {XLEN{subtract}}) + XLEN'(subtract);
   assign modified_addr = (base & ~block_mask) | (sum & block_mask);
 
   // Drop the low bits of aligned forms
   always_comb begin
-    access_addr = post_modify ? base : modified_addr;
+    keep = '1;
     case (mem_type)
-      LD_H, LD_HU: access_addr[0] = 1'b0;
-      LD_W: access_addr[1:0] = 2'b00;
-      LD_DW: access_addr[2:0] = 3'b000;
+      LD_H, LD_HU: keep[0] = 1'b0;
+      LD_W: keep[1:0] = 2'b00;
+      LD_DW: keep[2:0] = 3'b000;
       default: ;
     endcase
   end
 
+  // Choose each address bit from the sum or the base beside the adder, so that one gate
+  // follows it
+  assign take_sum = keep & block_mask & {XLEN{!post_modify}};
+  assign take_base = keep & ~take_sum;
+  assign access_addr = (sum & take_sum) | (base & take_base);
+
   // Integer operations
   always_comb begin
     case (op)
-      OP_DADD, OP_DADDK: arith_result = opnd.src2[XLEN-1:0] + opnd.src1[XLEN-1:0];
-      OP_DSUB, OP_DSUBK: arith_result = opnd.src2[XLEN-1:0] - opnd.src1[XLEN-1:0];
-      default: arith_result = opnd.src2[XLEN-1:0];
+      OP_DADD, OP_DADDK, OP_DSUB, OP_DSUBK: arith_result = sum;
+      default: arith_result = base;
     endcase
   end
 

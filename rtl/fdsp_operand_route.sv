@@ -35,6 +35,8 @@ module fdsp_operand_route
 );
 
   localparam int unsigned WORDS = 4;
+  localparam int unsigned SCALES = 4;
+  localparam int unsigned SHIFT_BITS = $clog2(SCALES);
   localparam int unsigned NUM_PREDS = 3;
 
   // Operands of one side
@@ -85,6 +87,8 @@ module fdsp_operand_route
   rd_spec_t [PACKET_UNITS-1:0] dc_rd3;
   logic [PACKET_UNITS-1:0] dc_cst;
   logic [PACKET_UNITS-1:0][XLEN-1:0] dc_cst_value;
+  logic [PACKET_UNITS-1:0] dc_mem;
+  mem_type_e [PACKET_UNITS-1:0] dc_mem_type;
   logic [PACKET_UNITS-1:0] e1_valid;
   logic [PACKET_UNITS-1:0] e1_commit;
   wr_spec_t [PACKET_UNITS-1:0] e1_wr;
@@ -276,6 +280,8 @@ module fdsp_operand_route
       dc_rd3[i] = issue.dc_dec[i].rd3;
       dc_cst[i] = issue.dc_dec[i].src1_cst;
       dc_cst_value[i] = issue.dc_dec[i].cst;
+      dc_mem[i] = issue.dc_dec[i].mem;
+      dc_mem_type[i] = issue.dc_dec[i].mem_type;
       e1_valid[i] = issue.e1_pkt.valid && issue.e1_pkt.uop[i].valid;
       e1_commit[i] = issue.e1_pred[i] && !issue.e1_kill;
       e1_wr[i] = issue.e1_dec[i].wr;
@@ -384,27 +390,38 @@ module fdsp_operand_route
       localparam int unsigned SLOT = s * UNITS_PER_SIDE + opnd_unit(o);
       localparam bit CROSSES = opnd_crosses(o);
       localparam bit TAKES_CST = opnd_is_rd1(o);
+      localparam int unsigned SHIFTS = (o == O_D_RD1) ? SCALES : 1;
 
       rd_spec_t spec;
       logic xpath;
       logic cst;
+      logic [SHIFT_BITS-1:0] shift;
 
       assign spec  = opnd_spec(dc_rd1[SLOT], dc_rd2[SLOT], dc_rd3[SLOT], o);
       assign xpath = CROSSES && spec.xpath;
       assign cst   = TAKES_CST && dc_valid[SLOT] && dc_cst[SLOT];
+
+      // The .D offset leaves scaled by the access size, which keeps the shift out of E1
+      if (SHIFTS > 1) begin : g_scaled
+        assign shift = dc_mem[SLOT] ? mem_scale(dc_mem_type[SLOT]) : '0;
+      end else begin : g_plain
+        assign shift = '0;
+      end
 
       for (genvar w = 0; w < WORDS; w++) begin : g_word
         if (w < opnd_words(o)) begin : g_used
           logic [4:0] num;
           logic active;
           logic [XLEN-1:0] file;
+          logic [XLEN-1:0] dc_word;
           logic [XLEN-1:0] dc_value;
           hits_t dc_own_sel;
           hits_t dc_other_sel;
+          logic dc_late;
           logic [XLEN-1:0] e1_value;
-          hits_t e1_own_sel;
-          hits_t e1_other_sel;
-          logic e1_late;
+          hits_t [SHIFTS-1:0] e1_own_sel;
+          hits_t [SHIFTS-1:0] e1_other_sel;
+          logic [XLEN-1:0] e1_late_word;
 
           // Read in DC
           assign num = word_reg(spec.reg_num, w);
@@ -415,42 +432,51 @@ module fdsp_operand_route
             assign file = own_file[s][o][w];
           end
 
+          // Match the results that land at the end of DC
+          assign dc_own_sel   = (active && !cst && !xpath) ? side_hits(next_spec[s], num) : '0;
+          assign dc_other_sel = (active && !cst && xpath) ? side_hits(next_spec[1-s], num) : '0;
+          assign dc_late = (dc_own_sel | dc_other_sel) != '0;
+
+          // Clear the file word when a result replaces it, so E1 only ORs in the selected word
           always_comb begin
             if (cst) begin
-              dc_value = (w == 0) ? dc_cst_value[SLOT] : '0;
-            end else if (!active) begin
-              dc_value = '0;
+              dc_word = (w == 0) ? dc_cst_value[SLOT] : '0;
+            end else if (!active || dc_late) begin
+              dc_word = '0;
             end else begin
-              dc_value = file;
+              dc_word = file;
             end
           end
 
-          // Match the results that land at the end of DC, so E1 only has to select
-          assign dc_own_sel   = (active && !cst && !xpath) ? side_hits(next_spec[s], num) : '0;
-          assign dc_other_sel = (active && !cst && xpath) ? side_hits(next_spec[1-s], num) : '0;
+          assign dc_value = dc_word << shift;
 
           always_ff @(posedge clk) begin
             if (!issue.stall) e1_value <= dc_value;
           end
 
+          // Register the select once for each shift
           always_ff @(posedge clk) begin
             if (!rst_n) begin
               e1_own_sel <= '0;
               e1_other_sel <= '0;
-              e1_late <= 1'b0;
             end else if (!issue.stall) begin
-              e1_own_sel <= dc_own_sel;
-              e1_other_sel <= dc_other_sel;
-              e1_late <= (dc_own_sel | dc_other_sel) != '0;
+              for (int k = 0; k < SHIFTS; k++) begin
+                e1_own_sel[k] <= (shift == SHIFT_BITS'(k)) ? dc_own_sel : '0;
+                e1_other_sel[k] <= (shift == SHIFT_BITS'(k)) ? dc_other_sel : '0;
+              end
             end
           end
 
           // Late select in E1
-          assign operand[s][o][w] = e1_late ? (pick(
-              e1_own_sel, cand_data[s]
-          ) | pick(
-              e1_other_sel, cand_data[1-s]
-          )) : e1_value;
+          always_comb begin
+            e1_late_word = '0;
+            for (int k = 0; k < SHIFTS; k++) begin
+              e1_late_word = e1_late_word | (pick(e1_own_sel[k], cand_data[s]) << k) |
+                  (pick(e1_other_sel[k], cand_data[1-s]) << k);
+            end
+          end
+
+          assign operand[s][o][w] = e1_value | e1_late_word;
         end else begin : g_unused
           assign operand[s][o][w] = '0;
         end
@@ -489,12 +515,11 @@ module fdsp_operand_route
       assign acc_value[s][w] = e4_late ? pick(e4_sel, cand_data[s]) : e4_file;
     end
 
-    // Predicate registers
+    // Predicate registers, the file value cleared when a result replaces it
     for (genvar p = 0; p < NUM_PREDS; p++) begin : g_pred
       hits_t dc_sel;
       logic  e1_nonzero;
       hits_t e1_sel;
-      logic  e1_late;
 
       assign dc_sel = side_hits(next_spec[s], 5'(p));
 
@@ -502,15 +527,13 @@ module fdsp_operand_route
         if (!rst_n) begin
           e1_nonzero <= 1'b0;
           e1_sel <= '0;
-          e1_late <= 1'b0;
         end else if (!issue.stall) begin
-          e1_nonzero <= pred_data[s][p] != '0;
+          e1_nonzero <= (pred_data[s][p] != '0) && (dc_sel == '0);
           e1_sel <= dc_sel;
-          e1_late <= dc_sel != '0;
         end
       end
 
-      assign pred_nonzero[s][p] = e1_late ? ((e1_sel & cand_nonzero[s]) != '0) : e1_nonzero;
+      assign pred_nonzero[s][p] = e1_nonzero || ((e1_sel & cand_nonzero[s]) != '0);
     end
   end
 

@@ -407,6 +407,7 @@ package fdsp_pkg;
     logic store;
     mem_type_e mem_type;
     addr_mode_e mode;
+    logic subtract;
     logic accumulates;
   } dec_t;
 
@@ -944,6 +945,7 @@ package fdsp_pkg;
         end
         default: ;
       endcase
+      dec.subtract = (op == OP_DSUB) || (op == OP_DSUBK);
       dec.rd2 = rd_reg(src2, W32, 1'b0);
       dec.wr = wr_reg(dst, W32, 3'(LAT_INT));
     end
@@ -1042,6 +1044,18 @@ package fdsp_pkg;
     return word;
   endfunction
   // verilator lint_on UNUSEDSIGNAL
+
+  // Offset shift of a .D access, the log of its size in bytes
+  function automatic logic [1:0] mem_scale(input mem_type_e mem_type);
+    logic [1:0] scale;
+    case (mem_type)
+      LD_B, LD_BU: scale = 2'd0;
+      LD_H, LD_HU: scale = 2'd1;
+      LD_W, LD_NW: scale = 2'd2;
+      default: scale = 2'd3;
+    endcase
+    return scale;
+  endfunction
 
   // Result words carried by each write port
   function automatic int unsigned wport_words(input wport_e port);

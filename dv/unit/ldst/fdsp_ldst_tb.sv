@@ -158,6 +158,14 @@ module fdsp_ldst_tb
   assign stall = stall_req || ext_stall;
   assign issue.stall = stall;
 
+  // Operand routing delivers the offset of an access scaled by its size
+  function automatic logic [31:0] routed_offset(input stim_t stim);
+    logic [7:0] op;
+    op = stim.uop.instr[11:4];
+    if (!op[7]) return stim.src1;
+    return stim.src1 << size_log2(mem_type_e'(op[5:3]));
+  endfunction
+
   always_comb begin
     issue.dc_pkt = '0;
     issue.e1_pkt = '0;
@@ -168,7 +176,7 @@ module fdsp_ldst_tb
     issue.e1_pkt.uop[OTHER_SLOT] = cur.other;
     issue.e1_pred[OTHER_SLOT] = cur.other.valid;
     issue.e1_kill = cur.kill;
-    opnd.src1 = {96'd0, cur.src1};
+    opnd.src1 = {96'd0, routed_offset(cur)};
     opnd.src2 = {96'd0, cur.src2};
     opnd.src3 = cur.src3;
   end

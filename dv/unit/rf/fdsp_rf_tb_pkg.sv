@@ -72,6 +72,16 @@ package fdsp_rf_tb_pkg;
     int unsigned issued_at;
   } history_t;
 
+  // Size in bytes of a .D access, by which the unit scales its offset
+  function automatic int unsigned access_bytes(input mem_type_e mem_type);
+    case (mem_type)
+      LD_B, LD_BU: return 1;
+      LD_H, LD_HU: return 2;
+      LD_W, LD_NW: return 4;
+      default: return 8;
+    endcase
+  endfunction
+
   // Packet as DP registers it into DC
   function automatic packet_t dut_packet(input tb_packet_t pkt);
     packet_t dut;
@@ -256,6 +266,9 @@ package fdsp_rf_tb_pkg;
             exp_src1[i] = {96'd0, {27{uop.instr[F_SRC1_LO+4]}}, uop.instr[F_SRC1_LO+:5]};
           end else begin
             exp_src1[i] = model_read(side, uop.pd.rd1);
+          end
+          if (slot_unit(i) == UNIT_D && uop.pd.mem) begin
+            exp_src1[i] = {96'd0, 32'(exp_src1[i][31:0] * access_bytes(uop.pd.mem_type))};
           end
           exp_src2[i] = model_read(side ^ uop.pd.rd2.xpath, uop.pd.rd2);
           if (slot_unit(i) == UNIT_D) begin
@@ -604,6 +617,7 @@ package fdsp_rf_tb_pkg;
               uop.pd.wr = wr_reg(pick_reg(W32), W32, 3'(LAT_INT));
             end else begin
               uop.pd.mem = 1'b1;
+              uop.pd.mem_type = mem_type_e'(below(8));
               if (chance(50)) uop.pd.wr_base = wr_reg(uop.pd.rd2.reg_num, W32, 3'(LAT_INT));
               width = pick_width(0);
               if (chance(40)) begin
@@ -742,6 +756,7 @@ package fdsp_rf_tb_pkg;
         uop = new_uop(side * 4 + int'(UNIT_D));
         uop.pd.mem = 1'b1;
         uop.pd.store = 1'b1;
+        uop.pd.mem_type = mem_type_e'(distance % 8);
         uop.pd.rd1 = rd_reg(5'd3, W32, 1'b0);
         uop.pd.rd2 = rd_reg(5'd1, W32, 1'b0);
         uop.pd.rd3 = rd_reg(5'd0, W64, 1'b0);
