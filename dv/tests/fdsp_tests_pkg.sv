@@ -247,7 +247,12 @@ package fdsp_tests_pkg;
   `include "fdsp_test_circular.svh"
   `include "fdsp_test_kernels.svh"
   `include "fdsp_test_irq.svh"
+  `include "fdsp_test_flags.svh"
+  `include "fdsp_test_mwrap.svh"
+  `include "fdsp_test_fe.svh"
+  `include "fdsp_test_select_fe.svh"
   `include "fdsp_test_cover.svh"
+  `include "fdsp_test_closure.svh"
 
   // Select an interrupt test by name
   function automatic fdsp_test create_irq_test(string name, int unsigned seed);
@@ -461,6 +466,8 @@ package fdsp_tests_pkg;
       end
       default: test = create_irq_test(name, seed);
     endcase
+    if (test == null) test = create_fe_flag_test(name, seed);
+    if (test == null) test = create_closure_test(name, seed);
     return test;
   endfunction
 
