@@ -84,7 +84,7 @@ First review
    * - 13
      - DP with extraction, routing and every check in one stage is about 4.1 ns
      - serious
-     - PX pre-decodes, the tracker check moves to DC, predicate-aware collision and annulment to E1
+     - DP keeps only a routing decode of each window slot, full decode and the tracker check move to DC, predicate-aware collision and annulment to E1
      - ``make synth``: the DP group has +234 ps of slack with ideal clocks before buffering
    * - 14
      - Writing the file and bypassing into DC in the cycle of the result puts about 2.5 ns in one stage
@@ -144,3 +144,46 @@ Second review
      - serious
      - No block for control-register writes; the flags and enables are read in the boundary cycle after earlier writes are in effect
      - ``irq_ctl_run``, ``irq_latency``
+
+Review of the rebuilt front end and the timing changes
+======================================================
+
+After the first synthesis the front end was rebuilt around expanded canonical
+words, a multiplexed eight-slot window and full decode in DC, and the .M tile,
+reset and sticky-flag paths were changed. The revised plan was reviewed in the
+same way, and the rows below continue the numbering of the first review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 17
+     - A loop of six full fetch packets with its branch in the first, at zero wait. If the target and its next three packets are requested before the current stream, the branch's last delay-slot packet arrives three cycles late and every pass costs nine cycles
+     - serious
+     - Requests go in the order DP uses them: the current stream first while it holds fewer packets ahead of DP than the oldest branch has cycles left, then the target and its next three, and no current-stream request beyond that
+     - ``fe_full_loops`` (loops of 6, 7, 8 and 12 full packets, no stall cycle allowed), ``fe_switch_full_rate``; the fetch stall counts of ``make fir``, ``make matvec`` and ``make cfir``
+   * - 18
+     - A signed 17x17 tile left in carry-save form adds to its product only modulo its width, so a product built from tiles at different weights (32x32 words, 64-bit products, binary32 significands) gains 2\ :sup:`34` inside the kept bits
+     - serious
+     - Each tile keeps its carry-out columns and leaves its sign-extension constants out, and E3 adds one constant per result and mode
+     - ``m_wrap`` (32x32 signed, unsigned, mixed, high word and 64-bit forms, the 16-bit forms, FMPY4 in every rounding mode and FCMPY); the wrap cases of the ``mul`` unit testbench
+   * - 19
+     - An execute packet takes the last slot of one expanded packet and all seven slots of a header packet with no compact word. The second position is exhausted but still held, so the window cannot move past it, and with a second such packet DP waits forever
+     - serious
+     - A header whose layout marks no compact word is an undefined encoding and gives eight undefined slots, so every expanded packet has at least eight slots and a packet never reaches past the second position
+     - ``random_layouts`` (every layout value from 1 to 127, seeds 1 to 3), ``random_illegal_header`` (seeds 1 to 3), ``fe_zero_layout``
+   * - 20
+     - With sticky flags ORed from registered events, an MVC in the cycle the flagged result lands reads the flag one cycle late, and an MVC clear there is overridden
+     - minor
+     - The specification states that LMR.SATF and the FPCR flags land one cycle after their result, and the reference model follows it
+     - ``flag_timing`` (random and zero-wait memories), with an MVC read and clear of LMR and FPCR in each cycle from *t+L-1* to *t+L+2* around ADDV, SUBV, FADD2, MPYR8 and DOTP4
+   * - 21
+     - With every output driven from a flop, a request or response can complete at the first rising edge with ``rst_n`` low, and a program-memory response accepted there returns after reset as if it were the reset vector's packet
+     - minor
+     - The memories share ``rst_n``, and a transfer at an edge where it is low counts on neither side; the specification says so
+     - ``fe_reset_edge``, which requires a fetch request, a fetch response and a data grant at the first low edge of a reset
