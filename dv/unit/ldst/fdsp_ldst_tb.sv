@@ -714,11 +714,12 @@ module fdsp_ldst_tb
         if (probe_dec.mem !== is_mem || probe_dec.store !== store ||
             (is_mem && (probe_dec.mem_type !== mem_type_e'(op[5:3]) ||
                         probe_dec.mode !== addr_mode_e'(op[2:0]))) ||
+            (!is_mem && probe_dec.subtract !== (op == OP_DSUB || op == OP_DSUBK)) ||
             probe_dec.branch !== BRK_NONE || probe_dec.mvc_to || probe_dec.mvc_from ||
             probe_dec.accumulates) begin
-          fail($sformatf("decode of %h: mem %0b store %0b type %0d mode %0d branch %0d",
+          fail($sformatf("decode of %h: mem %0b store %0b type %0d mode %0d subtract %0b branch %0d",
                          probe_uop.instr, probe_dec.mem, probe_dec.store, probe_dec.mem_type,
-                         probe_dec.mode, probe_dec.branch));
+                         probe_dec.mode, probe_dec.subtract, probe_dec.branch));
         end
 
         // The same word in an empty slot enables nothing
