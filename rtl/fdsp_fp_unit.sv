@@ -84,11 +84,10 @@ module fdsp_fp_unit
   logic pair;
   logic [3:0] flags;
 
-  assign pair = stage_width[LAST_STAGE] == W64;
+  assign pair  = stage_width[LAST_STAGE] == W64;
   assign flags = lane_flags[0] | (pair ? lane_flags[1] : 4'b0000);
-  assign fp_flags = (stage_valid[LAST_STAGE] && !issue.stall) ? flags : 4'b0000;
 
-  // Result register
+  // Result register and its flag events
   logic res_valid;
   logic [4:0] res_reg;
   width_e res_width;
@@ -97,8 +96,10 @@ module fdsp_fp_unit
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       res_valid <= 1'b0;
+      fp_flags  <= '0;
     end else if (!issue.stall) begin
       res_valid <= stage_valid[LAST_STAGE];
+      fp_flags  <= stage_valid[LAST_STAGE] ? flags : 4'b0000;
     end
   end
 

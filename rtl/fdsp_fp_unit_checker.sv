@@ -55,10 +55,12 @@ module fdsp_fp_unit_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       res_valid |-> res_data[127:64] == '0 && (res_width != W32 || res_data[63:32] == '0));
 
-  // Flags only in the cycle that loads the result register
+  // Flag events only beside a result, and held with it
   flags_with_result :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      fp_flags != '0 |-> !stall && in_flight[LAT_FP-2]);
+  assert property (@(posedge clk) disable iff (!rst_n) fp_flags != '0 |-> res_valid);
+
+  flags_hold_in_stall :
+  assert property (@(posedge clk) disable iff (!rst_n) stall |=> $stable(fp_flags));
 
 endmodule
 

@@ -93,9 +93,7 @@ module fdsp_ls_unit
     endcase
   end
 
-  assign sat_event = commit && lane_saturated;
-
-  // Result register
+  // Result register and its saturation event
   logic res_valid;
   logic [4:0] res_reg;
   width_e res_width;
@@ -104,8 +102,10 @@ module fdsp_ls_unit
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       res_valid <= 1'b0;
+      sat_event <= 1'b0;
     end else if (!issue.stall) begin
       res_valid <= commit && write_en;
+      sat_event <= commit && lane_saturated;
     end
   end
 

@@ -57,8 +57,13 @@ module fdsp_ls_unit_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       res_valid |-> res_data[127:64] == '0 && (res_width != W32 || res_data[63:32] == '0));
 
-  sat_only_on_commit :
-  assert property (@(posedge clk) disable iff (!rst_n) sat_event |-> commit);
+  sat_after_commit :
+  assert property (@(posedge clk) disable iff (!rst_n) sat_event |-> $past(
+      commit || stall && sat_event
+  ));
+
+  sat_holds_in_stall :
+  assert property (@(posedge clk) disable iff (!rst_n) stall |=> $stable(sat_event));
 
   // Control outputs
   no_control_on_l :

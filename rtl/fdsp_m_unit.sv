@@ -188,14 +188,15 @@ module fdsp_m_unit
       .saturated(saturated)
   );
 
-  assign sat_event = !issue.stall && e4_valid && saturated;
-  assign fp_flags  = (!issue.stall && e4_valid && m_is_fp(e4_stage.op)) ? fp_lane_flags : '0;
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       res_valid <= 1'b0;
+      sat_event <= 1'b0;
+      fp_flags  <= '0;
     end else if (!issue.stall) begin
       res_valid <= e4_valid;
+      sat_event <= e4_valid && saturated;
+      fp_flags  <= (e4_valid && m_is_fp(e4_stage.op)) ? fp_lane_flags : '0;
     end
   end
 

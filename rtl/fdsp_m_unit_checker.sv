@@ -29,7 +29,6 @@ module fdsp_m_unit_checker
   logic commit;
   logic [DEPTH-1:0] issued;
   logic [1:0] accumulating;
-  logic [2:0] binary32;
   logic [DEPTH-1:0][4:0] dst;
   logic [DEPTH-1:0] dst_wide;
 
@@ -47,7 +46,6 @@ module fdsp_m_unit_checker
   always_ff @(posedge clk) begin
     if (!stall) begin
       accumulating <= {accumulating[0], m_accumulates(op)};
-      binary32 <= {binary32[1:0], m_is_fp(op)};
       dst <= {dst[DEPTH-2:0], write_reg};
       dst_wide <= {dst_wide[DEPTH-2:0], write_width == W128};
     end
@@ -87,21 +85,24 @@ module fdsp_m_unit_checker
   acc_destination :
   assert property (@(posedge clk) disable iff (!rst_n) acc_req |-> acc_reg == dst[1]);
 
-  // Saturation flag with the result edge
-  sat_in_e4 :
-  assert property (@(posedge clk) disable iff (!rst_n) sat_event |-> !stall && issued[2]);
+  // Saturation flag beside the result
+  sat_with_result :
+  assert property (@(posedge clk) disable iff (!rst_n) sat_event |-> res_valid);
 
-  // Binary32 flags with the result edge, {inexact, underflow, overflow, invalid}
-  flags_in_e4 :
+  // Binary32 flags beside the result, {inexact, underflow, overflow, invalid}
+  flags_with_result :
+  assert property (@(posedge clk) disable iff (!rst_n) fp_flags != '0 |-> res_valid);
+
+  flags_hold_in_stall :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fp_flags != '0 |-> !stall && issued[2] && binary32[2]);
+      stall |=> $stable(sat_event) && $stable(fp_flags));
 
   flags_imply_inexact :
   assert property (@(posedge clk) disable iff (!rst_n) fp_flags[1] || fp_flags[2] |-> fp_flags[3]);
 
   invalid_gives_nan :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fp_flags[0] |=> res_data[31:0] == 32'h7FC0_0000 || res_data[63:32] == 32'h7FC0_0000 ||
+      fp_flags[0] |-> res_data[31:0] == 32'h7FC0_0000 || res_data[63:32] == 32'h7FC0_0000 ||
           res_data[95:64] == 32'h7FC0_0000 || res_data[127:96] == 32'h7FC0_0000);
 
 endmodule

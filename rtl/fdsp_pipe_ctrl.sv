@@ -637,6 +637,7 @@ module fdsp_pipe_ctrl
         if (mvc_write_en[CR_IRP]) irp_q <= mvc_value[CR_IRP][31:1];
         if (mvc_write_en[CR_NRP]) nrp_q <= mvc_value[CR_NRP][31:1];
         if (mvc_write_en[CR_LMR]) lmr_sat_q <= mvc_value[CR_LMR][LMR_SAT];
+        // Flag inputs come from the units' event flops, so a flag lands one cycle after its result
         lmr_satf_q <= (mvc_write_en[CR_LMR] ? mvc_value[CR_LMR][LMR_SATF] : lmr_satf_q) ||
             (|sat_event) || (|m_sat_event);
         if (mvc_write_en[CR_AMR]) amr_q <= mvc_value[CR_AMR][AMR_BITS-1:0];

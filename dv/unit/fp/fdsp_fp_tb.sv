@@ -361,12 +361,8 @@ module fdsp_fp_tb;
       $error("[tb] unit %0d: result register valid in cycle %0d with nothing due", unit, cycles);
     end
 
-    want_flags = 4'h0;
-    if (!stall) begin
-      for (int i = 0; i < pending[unit].size(); i++) begin
-        if (pending[unit][i].due == issue_count + 1) want_flags = pending[unit][i].flags;
-      end
-    end
+    // Flag events are registered beside the result and held with it
+    want_flags = head_due ? head.flags : 4'h0;
     if (flags_seen[unit] !== want_flags) begin
       errors++;
       $error("[tb] unit %0d cycle %0d: flags %b, want %b", unit, cycles, flags_seen[unit],

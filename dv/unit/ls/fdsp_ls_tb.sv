@@ -26,6 +26,8 @@ module fdsp_ls_tb;
     logic [4:0] reg_num;
     width_e width;
     logic [63:0] data;
+    bit sat;
+    logic [31:0] sat_instr;
   } expect_res_t;
 
   logic clk;
@@ -509,10 +511,11 @@ module fdsp_ls_tb;
       $error("[tb] %0s test %0s encodes an undefined instruction %h", unit, t.group, t.instr);
     end
 
-    if (sat_event !== (commit && m.saturated)) begin
+    // The saturation event is registered with the result of the last unstalled cycle
+    if (sat_event !== next.sat) begin
       errors++;
-      $error("[tb] %0s %0s sat_event %0b, expected %0b (instr %h src1 %h src2 %h mode %0b)", unit,
-             t.group, sat_event, commit && m.saturated, t.instr, t.src1, t.src2, sat_mode);
+      $error("[tb] %0s sat_event %0b, expected %0b (instr %h of the last issue cycle)", unit,
+             sat_event, next.sat, next.sat_instr);
     end
 
     // Branch and MVC outputs
@@ -546,6 +549,8 @@ module fdsp_ls_tb;
     // Result register after the edge
     if (!stall) begin
       next.valid = commit && pd.wr.en;
+      next.sat = commit && m.saturated;
+      next.sat_instr = t.instr;
       if (commit && pd.wr.en) begin
         next.reg_num = t.instr[27:23];
         next.width = m.wide ? W64 : W32;
@@ -808,7 +813,7 @@ module fdsp_ls_tb;
     issue.e1_pkt = '0;
     issue.stall = 1'b0;
     drive_e1();
-    l_expect = '{valid: 1'b0, reg_num: '0, width: W32, data: '0};
+    l_expect = '{valid: 1'b0, reg_num: '0, width: W32, data: '0, sat: 1'b0, sat_instr: '0};
     s_expect = l_expect;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
