@@ -130,7 +130,7 @@ module fdsp_lsq
   // Present the first transfer, then the second of a split access
   assign first_pending = !first_done;
   assign second_pending = e2_split && !second_done;
-  assign req = rst_n && e2_valid && (first_pending || second_pending);
+  assign req = e2_valid && (first_pending || second_pending);
   assign word_addr = first_pending ? e2.addr[31:3] : next_word;
   assign be = first_pending ? be_wide[PORT_BYTES-1:0] : be_wide[2*PORT_BYTES-1:PORT_BYTES];
   assign wdata = first_pending ? wdata_wide[WORD_W-1:0] : wdata_wide[2*WORD_W-1:WORD_W];
@@ -189,7 +189,7 @@ module fdsp_lsq
   end
 
   // Capture returned words in request order
-  assign rq_push  = rst_n && rvalid;
+  assign rq_push  = rvalid;
   assign e5_words = e5.split ? 2'd2 : 2'd1;
   assign rq_pop   = (!stall && e5_valid) ? e5_words : 2'd0;
 

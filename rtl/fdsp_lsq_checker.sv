@@ -98,7 +98,7 @@ module fdsp_lsq_checker
 
   // Port protocol
   no_request_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !req);
+  assert property (@(posedge clk) !rst_n |=> !req);
 
   request_stable :
   assert property (@(posedge clk) disable iff (!rst_n) req && !gnt |=> req && $stable(request));

@@ -39,8 +39,8 @@ module fdsp_ldst_mem_model
     response_t response;
     longint unsigned due;
 
-    // Serve the transfer of the cycle that ends here
-    if (port.req && port.gnt) begin
+    // Serve the transfer of the cycle that ends here, none at an edge in reset
+    if (rst_n && port.req && port.gnt) begin
       transfers++;
       byte_addr = {port.addr, 3'b000};
       if (port.we) begin

@@ -451,7 +451,8 @@ module fdsp_ldst_tb
     cycle++;
     if (!rst_n) begin
       if (reset_edges != 0 && (wp_d.res.valid || wp_ld.res.valid)) fail("result valid in reset");
-      if (dmem.req) fail("request in reset");
+      // The request may still be up at the first low edge, where it counts on neither side
+      if (reset_edges != 0 && dmem.req) fail("request in reset");
       reset_edges++;
       expect_d.delete();
       expect_ld.delete();
