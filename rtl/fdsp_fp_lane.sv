@@ -27,6 +27,7 @@ module fdsp_fp_lane
   localparam logic [31:0] INT_MIN_FLOAT = 32'hCF00_0000;
   localparam logic [31:0] CANONICAL_NAN = 32'h7FC0_0000;
   localparam logic [30:0] INFINITY = 31'h7F80_0000;
+  localparam logic [30:0] MAX_FINITE = 31'h7F7F_FFFF;
   localparam logic [31:0] INT_MAX = 32'h7FFF_FFFF;
   localparam logic [31:0] INT_MIN = 32'h8000_0000;
   localparam logic [5:0] ALIGN_MAX = 6'd32;
@@ -46,6 +47,16 @@ module fdsp_fp_lane
       RM_UP: return !neg && (half || below);
       default: return 1'b0;
     endcase
+  endfunction
+
+  // Add one with a prefix tree of carries, so that the rounding add takes five gate levels
+  function automatic logic [30:0] plus_one(input logic [30:0] value);
+    logic [30:0] ones;
+    ones = value;
+    for (int step = 1; step < 31; step = step * 2) begin
+      for (int i = 30; i >= step; i--) ones[i] = ones[i] & ones[i-step];
+    end
+    return value ^ {ones[29:0], 1'b1};
   endfunction
 
   function automatic logic [5:0] leading_zeros(input logic [31:0] value);
@@ -89,27 +100,28 @@ module fdsp_fp_lane
   assign b_inf  = b_exp == EXP_MAX && b[22:0] == '0;
 
   // E1: order the addends by magnitude
+  // Only the sign waits for the full magnitude compare. The exponents alone give the larger
+  // exponent and the alignment distance, and E2 swaps the significands.
   logic a_larger;
+  logic a_exp_larger;
   logic big_sign;
   logic [7:0] big_eff;
-  logic [23:0] big_sig;
-  logic [23:0] small_sig;
   logic [7:0] exp_diff;
   logic eff_sub;
   logic add_nan;
 
-  assign a_larger  = a[30:0] >= b[30:0];
-  assign big_sign  = a_larger ? a_sign : b_sign;
-  assign big_eff   = a_larger ? a_eff : b_eff;
-  assign big_sig   = a_larger ? a_sig : b_sig;
-  assign small_sig = a_larger ? b_sig : a_sig;
-  assign exp_diff  = a_larger ? a_eff - b_eff : b_eff - a_eff;
-  assign eff_sub   = a_sign ^ b_sign;
-  assign add_nan   = a_nan || b_nan || (a_inf && b_inf && eff_sub);
+  assign a_larger = a[30:0] >= b[30:0];
+  assign a_exp_larger = a_eff >= b_eff;
+  assign big_sign = a_larger ? a_sign : b_sign;
+  assign big_eff = a_exp_larger ? a_eff : b_eff;
+  assign exp_diff = a_exp_larger ? a_eff - b_eff : b_eff - a_eff;
+  assign eff_sub = a_sign ^ b_sign;
+  assign add_nan = a_nan || b_nan || (a_inf && b_inf && eff_sub);
 
   // E1: set up the stage registers by operation
-  logic [31:0] e1_x;
-  logic [31:0] e1_y;
+  logic [31:0] e1_first;
+  logic [31:0] e1_second;
+  logic e1_swap;
   logic [5:0] e1_shift;
   logic e1_sub;
   logic [7:0] e1_exp;
@@ -120,8 +132,9 @@ module fdsp_fp_lane
   logic e1_invalid;
 
   always_comb begin
-    e1_x = {1'b0, big_sig, 7'd0};
-    e1_y = {1'b0, small_sig, 7'd0};
+    e1_first = {1'b0, a_sig, 7'd0};
+    e1_second = {1'b0, b_sig, 7'd0};
+    e1_swap = !a_larger;
     e1_shift = (exp_diff > 8'(ALIGN_MAX)) ? ALIGN_MAX : exp_diff[5:0];
     e1_sub = eff_sub;
     e1_exp = big_eff;
@@ -132,8 +145,9 @@ module fdsp_fp_lane
     e1_invalid = a_snan || b_snan || (a_inf && b_inf && eff_sub);
 
     if (CONVERT && op == FP_INTSP) begin
-      e1_x = '0;
-      e1_y = a;
+      e1_first = '0;
+      e1_second = a;
+      e1_swap = 1'b0;
       e1_shift = '0;
       e1_sub = a_sign;
       e1_exp = EXP_INT_TOP;
@@ -145,8 +159,9 @@ module fdsp_fp_lane
 
     // The integer sits at bit 0 after a right shift of 157 - exponent
     if (CONVERT && op == FP_SPINT) begin
-      e1_x = '0;
-      e1_y = {1'b0, a_sig, 7'd0};
+      e1_first = '0;
+      e1_second = {1'b0, a_sig, 7'd0};
+      e1_swap = 1'b0;
       e1_shift = (a_eff < EXP_INT_TOP - 8'(ALIGN_MAX)) ? ALIGN_MAX : 6'(EXP_INT_TOP - a_eff);
       e1_sub = 1'b0;
       e1_exp = a_eff;
@@ -159,8 +174,9 @@ module fdsp_fp_lane
     end
   end
 
-  logic [31:0] e2_x;
-  logic [31:0] e2_y;
+  logic [31:0] e2_first;
+  logic [31:0] e2_second;
+  logic e2_swap;
   logic [5:0] e2_shift;
   logic e2_sub;
   logic [7:0] e2_exp;
@@ -173,8 +189,9 @@ module fdsp_fp_lane
 
   always_ff @(posedge clk) begin
     if (!stall) begin
-      e2_x <= e1_x;
-      e2_y <= e1_y;
+      e2_first <= e1_first;
+      e2_second <= e1_second;
+      e2_swap <= e1_swap;
       e2_shift <= e1_shift;
       e2_sub <= e1_sub;
       e2_exp <= e1_exp;
@@ -187,15 +204,18 @@ module fdsp_fp_lane
     end
   end
 
-  // E2: align the smaller addend
+  // E2: put the larger addend first and align the smaller one
+  logic [31:0] larger;
+  logic [31:0] smaller;
   logic [63:0] aligned_wide;
   logic [31:0] aligned;
   logic aligned_guard;
   logic aligned_rest;
   logic [31:0] addend;
-  logic [31:0] sum;
 
-  assign aligned_wide = {e2_y, 32'd0} >> e2_shift;
+  assign larger = e2_swap ? e2_second : e2_first;
+  assign smaller = e2_swap ? e2_first : e2_second;
+  assign aligned_wide = {smaller, 32'd0} >> e2_shift;
   assign aligned = aligned_wide[63:32];
   assign aligned_guard = aligned_wide[31];
   assign aligned_rest = |aligned_wide[30:0];
@@ -203,12 +223,30 @@ module fdsp_fp_lane
   // Fold the bits shifted out into bit 0, which stays below every rounding position
   assign addend = {aligned[31:1], aligned[0] || aligned_guard || aligned_rest};
 
-  // E2: add or subtract, the larger addend first so that the sum is never negative
-  assign sum = e2_sub ? e2_x - addend : e2_x + addend;
+  // E2: set up one add for every operation, the larger addend first so that a sum is never
+  // negative. SPINT adds its rounding increment as the carry in, and a negative result is
+  // formed as the complement plus the inverted increment.
+  logic int_increment;
+  logic [31:0] sum_y;
+  logic invert;
+  logic carry_in;
 
-  logic [31:0] e3_sum;
-  logic e3_guard;
-  logic e3_rest;
+  assign int_increment = round_up(e2_rm, e2_sign, aligned[0], aligned_guard, aligned_rest);
+  assign sum_y = e2_to_int ? aligned : addend;
+  assign invert = e2_to_int ? e2_sign : e2_sub;
+  assign carry_in = e2_to_int ? e2_sign ^ int_increment : e2_sub;
+
+  // E2: mark the top bits that must hold the leading one of a normal result, so that E3 finds
+  // a subnormal result without waiting for the leading-zero count
+  logic [31:0] normal_mask;
+
+  assign normal_mask = (e2_exp >= 8'd31) ? '1 : ~(32'hFFFF_FFFF >> (e2_exp[4:0] + 5'd1));
+
+  logic [31:0] e3_x;
+  logic [31:0] e3_y;
+  logic [31:0] e3_normal_mask;
+  logic e3_carry_in;
+  logic e3_int_inexact;
   logic [7:0] e3_exp;
   logic e3_sign;
   logic e3_zero_sign;
@@ -219,9 +257,11 @@ module fdsp_fp_lane
 
   always_ff @(posedge clk) begin
     if (!stall) begin
-      e3_sum <= e2_to_int ? aligned : sum;
-      e3_guard <= aligned_guard;
-      e3_rest <= aligned_rest;
+      e3_x <= larger;
+      e3_y <= invert ? ~sum_y : sum_y;
+      e3_normal_mask <= normal_mask;
+      e3_carry_in <= carry_in;
+      e3_int_inexact <= aligned_guard || aligned_rest;
       e3_exp <= e2_exp;
       e3_sign <= e2_sign;
       e3_zero_sign <= e2_zero_sign;
@@ -232,25 +272,27 @@ module fdsp_fp_lane
     end
   end
 
-  // E3: normalize the sum
-  logic [5:0] lead;
-  logic [31:0] normalized;
-  logic signed [9:0] norm_exp;
+  // E3: add and count the leading zeros of the sum
+  logic [31:0] sum;
+  logic [ 5:0] lead;
 
-  assign lead = leading_zeros(e3_sum);
-  assign normalized = e3_sum << lead;
-  assign norm_exp = $signed({2'b00, e3_exp}) + 10'sd1 - $signed({4'b0000, lead});
+  assign sum  = e3_x + e3_y + 32'(e3_carry_in);
+  assign lead = leading_zeros(sum);
 
-  // E3: round the integer of SPINT
-  logic int_increment;
-  logic [31:0] int_magnitude;
+  // E3: pick the normalizing shift
+  // A sum whose leading one sits below exponent 1 is shifted by the exponent alone, which
+  // leaves it in the subnormal position, so one shifter serves both cases.
+  logic subnormal;
+  logic [5:0] norm_shift;
 
-  assign int_increment = round_up(e3_rm, e3_sign, e3_sum[0], e3_guard, e3_rest);
-  assign int_magnitude = e3_sum + 32'(int_increment);
+  assign subnormal  = (sum & e3_normal_mask) == '0;
+  assign norm_shift = subnormal ? e3_exp[5:0] : lead;
 
-  logic [31:0] e4_sig;
-  logic signed [9:0] e4_exp;
-  logic e4_zero;
+  logic [31:0] e4_sum;
+  logic [5:0] e4_lead;
+  logic e4_subnormal;
+  logic [5:0] e4_shift;
+  logic [7:0] e4_exp;
   logic e4_int_inexact;
   logic e4_sign;
   logic e4_zero_sign;
@@ -261,10 +303,12 @@ module fdsp_fp_lane
 
   always_ff @(posedge clk) begin
     if (!stall) begin
-      e4_sig <= e3_to_int ? int_magnitude : normalized;
-      e4_exp <= norm_exp;
-      e4_zero <= e3_sum == '0;
-      e4_int_inexact <= e3_guard || e3_rest;
+      e4_sum <= sum;
+      e4_lead <= lead;
+      e4_subnormal <= subnormal;
+      e4_shift <= norm_shift;
+      e4_exp <= e3_exp;
+      e4_int_inexact <= e3_int_inexact;
       e4_sign <= e3_sign;
       e4_zero_sign <= e3_zero_sign;
       e4_to_int <= e3_to_int;
@@ -274,25 +318,56 @@ module fdsp_fp_lane
     end
   end
 
-  // E4: round to binary32
-  logic [31:0] rounded;
+  // E4: normalize, dropping the leading one, which the exponent field stands for
+  logic e4_zero;
+  logic [30:0] normalized;
+  logic [8:0] norm_exp;
+
+  assign e4_zero = e4_lead == 6'd32;
+  assign normalized = 31'(e4_sum << e4_shift);
+  assign norm_exp = {1'b0, e4_exp} + 9'd1 - {3'b000, e4_lead};
+
+  // E4: round to binary32, letting the carry run into the exponent field
+  logic [7:0] exp_field;
+  logic [22:0] fraction;
+  logic guard;
+  logic rest;
+  logic increment;
+  logic [30:0] rounded;
+
+  assign exp_field = e4_subnormal ? 8'd0 : norm_exp[7:0];
+  assign fraction = normalized[30:8];
+  assign guard = normalized[7];
+  assign rest = |normalized[6:0];
+  assign increment = round_up(e4_rm, e4_sign, fraction[0], guard, rest);
+  assign rounded = increment ? plus_one({exp_field, fraction}) : {exp_field, fraction};
+
+  // E4: tininess after rounding, as if the exponent were unbounded
+  // Only a sum one place below the normal range can round up into it, and its unbounded
+  // significand is the subnormal one shifted up by one place.
+  logic edge_carry;
+  logic tiny;
+
+  assign edge_carry = &normalized[30:7] &&
+      round_up(e4_rm, e4_sign, normalized[7], normalized[6], |normalized[5:0]);
+  assign tiny = e4_subnormal && !({3'b000, e4_lead} == {1'b0, e4_exp} + 9'd1 && edge_carry);
+
+  // E4: overflow
+  logic huge;
+  logic to_infinity;
+  logic [31:0] rounded_result;
   logic overflow;
   logic underflow;
   logic inexact;
 
-  fdsp_fp_round #(
-      .SIG_W(32)
-  ) u_round (
-      .sign(e4_sign),
-      .exp(e4_exp),
-      .sig(e4_sig),
-      .sticky(1'b0),
-      .rm(e4_rm),
-      .result(rounded),
-      .overflow(overflow),
-      .underflow(underflow),
-      .inexact(inexact)
-  );
+  assign huge = !e4_subnormal && (norm_exp > 9'd254 || rounded[30:23] == EXP_MAX);
+  assign to_infinity = e4_rm == RM_NEAREST || (e4_rm == RM_UP && !e4_sign) ||
+      (e4_rm == RM_DOWN && e4_sign);
+  assign rounded_result = huge ? {e4_sign, to_infinity ? INFINITY : MAX_FINITE} :
+      {e4_sign, rounded};
+  assign overflow = huge;
+  assign inexact = huge || guard || rest;
+  assign underflow = tiny && (guard || rest);
 
   // E4: select the result and its flags {inexact, underflow, overflow, invalid}
   always_comb begin
@@ -306,13 +381,13 @@ module fdsp_fp_lane
       result = e4_sign ? INT_MIN : INT_MAX;
       flags  = {3'b000, e4_invalid};
     end else if (e4_to_int) begin
-      result = e4_sign ? -e4_sig : e4_sig;
+      result = e4_sum;
       flags  = {e4_int_inexact, 3'b000};
     end else if (e4_zero) begin
       result = {e4_zero_sign, 31'd0};
       flags  = 4'b0000;
     end else begin
-      result = rounded;
+      result = rounded_result;
       flags  = {inexact, underflow, overflow, 1'b0};
     end
   end
