@@ -195,10 +195,13 @@ module fdsp_l1d_model
   endfunction
 
   // Check the cluster side
+  // The request is free at the first edge with rst_n low, where a transfer counts on neither side.
+  bit reset_edge_seen = 1'b0;
+
   always @(posedge clk) begin
     for (int port = 0; port < PORTS; port++) begin
       if (!rst_n) begin
-        if (port_req[port] !== 1'b0) begin
+        if (reset_edge_seen && port_req[port] !== 1'b0) begin
           $error("l1d: port %s request is %b during reset", port == PORT_A ? "A" : "B",
                  port_req[port]);
           errors++;
@@ -241,6 +244,7 @@ module fdsp_l1d_model
       last_be[port]    <= port_be[port];
       last_wdata[port] <= port_wdata[port];
     end
+    reset_edge_seen <= !rst_n;
   end
 
   // Transfers, ordering, responses, grants and stalls
