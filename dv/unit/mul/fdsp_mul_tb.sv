@@ -828,18 +828,19 @@ module fdsp_mul_tb;
         end
       end
 
-      if (flight[i].issued + 3 == ucycle) begin
-        sat_due[u] = !stall && flight[i].e.saturated;
-        if (sat_due[u]) saturations++;
-        if (!stall && m_is_fp(op)) begin
-          flags_due[u] = flight[i].e.flags;
+      if (flight[i].issued + 3 == ucycle && !stall) begin
+        if (flight[i].e.saturated) saturations++;
+        if (m_is_fp(op)) begin
           fp_results++;
           if (flight[i].e.flags != 0) fp_flagged++;
         end
       end
 
+      // Flag events are registered beside the result and held with it
       if (flight[i].issued + 4 == ucycle) begin
         res_due[u] = 1'b1;
+        sat_due[u] = flight[i].e.saturated;
+        if (m_is_fp(op)) flags_due[u] = flight[i].e.flags;
         if (res[u].valid !== 1'b1 || res[u].reg_num !== dst ||
             res[u].width !== (flight[i].e.pair_result ? W64 : W128) ||
             res[u].data !== flight[i].e.value) begin
