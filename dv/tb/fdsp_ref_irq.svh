@@ -4,8 +4,6 @@
 
     // Vector recognized at this boundary, -1 for none
     int irq_vector = -1;
-    // The same when the restore of a return landing here counts for recognition
-    int irq_vector_restored = -1;
     int irq_taken_at_target = 0;
     int irq_count[16];
     int irq_log_vector[$];
@@ -22,25 +20,36 @@
     endfunction
 
     // Highest-priority interrupt that status (a CSR value) lets through
-    function int irq_pick(bit [31:0] status);
-      if (irq_return_in_flight() || !status[2]) return -1;
+    function int irq_pick(bit [31:0] status, bit ignore_return = 0);
+      if (!ignore_return && irq_return_in_flight() || !status[2]) return -1;
       if (ifr[1]) return 1;
       if (!status[0]) return -1;
       for (int vector = 4; vector <= 15; vector++) if (ifr[vector] && ier[vector]) return vector;
       return -1;
     endfunction
 
-    // Called at the end of begin_cycle(). A return landing at this packet restores
-    // CSR for the next packet. Whether recognition at this packet sees the restore is
-    // left open by the specification, so an interrupt that only the restored CSR lets
-    // through may be taken here or at the next boundary.
-    function void irq_recognize();
+    // CSR as recognition sees it. A return's target packet already sees the GIE or
+    // NMIE that the return restores there.
+    function bit [31:0] irq_status();
       bit [31:0] restored;
       restored = csr;
       if (restore_kind == KIND_IRP) restored[0] = csr[1];
       if (restore_kind == KIND_NRP) restored[2] = 1'b1;
-      irq_vector = irq_pick(csr);
-      irq_vector_restored = irq_pick(restored);
+      return restored;
+    endfunction
+
+    // Called at the end of begin_cycle()
+    function void irq_recognize();
+      irq_vector = irq_pick(irq_status());
+      if (irq_vector < 0 && irq_return_in_flight()) irq_hold(held_by_return, 1);
+      else if (irq_vector < 0) held_by_return = '{0, 0};
+    endfunction
+
+    // Note an interrupt that would be recognized but for a NOP or a return in flight
+    function void irq_hold(ref bit held[2], input bit ignore_return = 0);
+      int vector;
+      vector = irq_pick(irq_status(), ignore_return);
+      if (vector >= 0) held[vector == 1] = 1'b1;
     endfunction
 
     // A packet in E1 of this cycle is a boundary
@@ -52,16 +61,18 @@
     // Why vector may not be taken now
     function string irq_why_not(int vector);
       string why;
+      bit [31:0] status;
+      status = irq_status();
       why = "";
       if (irq_return_in_flight()) why = {why, " return in flight"};
-      if (!csr[2]) why = {why, " NMIE clear"};
+      if (!status[2]) why = {why, " NMIE clear"};
       if (vector == 1) begin
         if (!ifr[1]) why = {why, " flag clear"};
       end else begin
-        if (!csr[0]) why = {why, " GIE clear"};
+        if (!status[0]) why = {why, " GIE clear"};
         if (!ifr[vector]) why = {why, " flag clear"};
         if (!ier[vector]) why = {why, " enable clear"};
-        if (ifr[1] && csr[2]) why = {why, " NMI pending"};
+        if (ifr[1] && status[2]) why = {why, " NMI pending"};
         for (int higher = 4; higher < vector; higher++)
         if (ifr[higher] && ier[higher]) why = {why, $sformatf(" INT%0d pending", higher)};
       end
@@ -78,6 +89,7 @@
     // Take the interrupt at the packet of this cycle
     function void run_interrupt(int vector);
       int k;
+      int nmi;
       bit [31:0] status;
       bit [31:0] targets[5];
       bit [31:0] addr;
@@ -90,6 +102,23 @@
       if (pending_hw[i].num != HW_GIE_RESTORE && pending_hw[i].num != HW_NMIE_SET)
         keep_hw.push_back(pending_hw[i]);
       pending_hw = keep_hw;
+
+      // Note the state the interrupt meets for the cover points
+      nmi = vector == 1;
+      events[EV_VECTOR_FIRST+(nmi ? 0 : vector-3)] = 1'b1;
+      foreach (queue[i]) begin
+        k = queue[i].due - cycle;
+        if (k >= 1 && k <= 5) events[EV_SLOT_FIRST+2*(5-k)+nmi] = 1'b1;
+      end
+      if (held_by_nop[nmi]) events[EV_NOP+nmi] = 1'b1;
+      if (held_by_return[nmi]) events[EV_RETURN+nmi] = 1'b1;
+      if (stalled) events[EV_STALL+nmi] = 1'b1;
+      if (restore_kind >= 0) events[EV_TARGET+nmi] = 1'b1;
+      if (expected != EXP_NOP && expected_cause != EXC_NONE) events[EV_ILLEGAL+nmi] = 1'b1;
+      if (nmi && restore_kind == KIND_NRP && restored_owner == 2) events[EV_NMI_AFTER_EXC] = 1'b1;
+      held_by_nop = '{0, 0};
+      held_by_return = '{0, 0};
+      if (nmi) nrp_owner = 1;
 
       // Save the branches in flight relative to this packet
       addr = expected_addr & 32'hFFFF_FFFE;
@@ -142,8 +171,8 @@
       annulled = valid === 1'b1 && kill === 1'b1;
 
       if (annulled && (!waiting || addr == expected_addr)) begin
-        vector = (irq_vector_restored >= 0) ? irq_vector_restored : irq_vector;
-        if (vector >= 0 && vector != irq_vector) irq_taken_at_target++;
+        vector = irq_vector;
+        if (vector >= 0 && restore_kind >= 0) irq_taken_at_target++;
         if (vector < 0) begin
           // An exception, or an annul the other checks report
           if (expected_cause != EXC_NONE || waiting) return 0;
@@ -160,7 +189,7 @@
         return 1;
       end
 
-      if (issued && irq_vector >= 0 && irq_vector_restored >= 0)
+      if (issued && irq_vector >= 0)
         problem = $sformatf(
             "%s recognizable at packet %h, which issued instead", irq_name(irq_vector), expected_addr);
       return 0;
