@@ -240,6 +240,10 @@ TOP_mul_s2 = fdsp_mul_tb
 FILES_mul_s2 = dv/unit/mul/mul.f
 SEED_mul_s2 = 2
 ARGS_mul_s2 = +vectors=$(CURDIR)/dv/tests/cases/m_vectors +FP_VECTORS_DIR=$(CURDIR)/dv/tests/cases/fp_vectors
+TESTS += m_tile_s1
+TOP_m_tile_s1 = fdsp_m_tile_tb
+FILES_m_tile_s1 = dv/unit/mul/m_tile.f
+SEED_m_tile_s1 = 1
 
 # Binary32 pipes
 TESTS += fp_unit_s1 fp_unit_s2 fp_round

@@ -7,116 +7,124 @@ module fdsp_m_reduce
     parameter int unsigned WIDE_BITS   = 64
 ) (
     input logic [7:0] op,
-    input logic [M_TILES-1:0][M_PRODUCT_BITS-1:0] product,
+    input logic word_products,
+    input logic [M_TILES-1:0][M_PRODUCT_BITS-1:0] sum,
+    input logic [M_TILES-1:0][M_PRODUCT_BITS-1:0] carry,
     output logic [7:0][NARROW_BITS-1:0] narrow,
     output logic [3:0][WIDE_BITS-1:0] wide
 );
 
-  logic [M_TILES-1:0] negate;
-  logic word_products;
-  logic [NARROW_BITS-1:0] narrow_round;
-  logic [WIDE_BITS-1:0] wide_round;
+  localparam int unsigned TILE_ROWS = (M_TILE_BITS + 1) / 2;
 
-  // Decode the sum shape
+  typedef logic [WIDE_BITS-1:0] vector_t;
+
+  // A tile's vectors add to its product plus one bit above each Booth row
+  function automatic vector_t tile_offset();
+    vector_t offset;
+    offset = '0;
+    for (int row = 0; row < TILE_ROWS; row++) offset[M_TILE_BITS+2*row] = 1'b1;
+    return offset;
+  endfunction
+
+  localparam vector_t OFFSET = tile_offset();
+  localparam vector_t PAIR_CORRECTION = -(2 * OFFSET);
+  localparam vector_t GROUP_CORRECTION = -(4 * OFFSET);
+  localparam vector_t WORD_CORRECTION = -(OFFSET + (OFFSET << 17) + (OFFSET << 32));
+
+  function automatic vector_t compress_sum(input vector_t x, input vector_t y, input vector_t z);
+    return x ^ y ^ z;
+  endfunction
+
+  function automatic vector_t compress_carry(input vector_t x, input vector_t y, input vector_t z);
+    return ((x & y) | (x & z) | (y & z)) << 1;
+  endfunction
+
+  vector_t narrow_constant;
+  vector_t wide_constant;
+
+  // One constant per result removes the tile offsets and adds the rounding bit
   always_comb begin
-    negate = '0;
+    narrow_constant = PAIR_CORRECTION;
+    wide_constant   = word_products ? WORD_CORRECTION : GROUP_CORRECTION;
     case (op)
-      OP_CMPY2: negate = 16'h0202;
-      OP_CMPYR4: negate = 16'h2222;
-      OP_CMPYR4C: negate = 16'h4444;
-      OP_CMATMPY, OP_CMATMPYA, OP_CMATMPYR: negate = 16'h0A0A;
+      OP_MPYR8, OP_CMPYR4, OP_CMPYR4C: narrow_constant = PAIR_CORRECTION + (vector_t'(1) << 14);
+      OP_MPYUR8: narrow_constant = PAIR_CORRECTION + (vector_t'(1) << 15);
+      OP_CMATMPYR: wide_constant = GROUP_CORRECTION + (vector_t'(1) << 14);
+      OP_MPY32RH4: wide_constant = WORD_CORRECTION + (vector_t'(1) << 31);
       default: ;
     endcase
   end
-
-  assign word_products = op == OP_MPY32L4 || op == OP_MPY32RH4 || op == OP_MPY32F2 ||
-      op == OP_MPY32UF2 || op == OP_FMPY4 || op == OP_FCMPY;
-
-  // Rounding constants go into the carry-save sum, so E4 only selects bits
-  always_comb begin
-    narrow_round = '0;
-    wide_round   = '0;
-    case (op)
-      OP_MPYR8, OP_CMPYR4, OP_CMPYR4C: narrow_round[14] = 1'b1;
-      OP_MPYUR8: narrow_round[15] = 1'b1;
-      OP_CMATMPYR: wide_round[14] = 1'b1;
-      OP_MPY32RH4: wide_round[31] = 1'b1;
-      default: ;
-    endcase
-  end
-
-  // Negated products enter as their complement, and the missing ones as constant bits
-  function automatic logic [NARROW_BITS-1:0] narrow_term(input logic [M_PRODUCT_BITS-1:0] value,
-                                                         input logic invert);
-    return {{(NARROW_BITS - M_PRODUCT_BITS) {value[M_PRODUCT_BITS-1]}}, value} ^
-        {NARROW_BITS{invert}};
-  endfunction
-
-  function automatic logic [WIDE_BITS-1:0] wide_term(input logic [M_PRODUCT_BITS-1:0] value,
-                                                     input logic invert);
-    return {{(WIDE_BITS - M_PRODUCT_BITS) {value[M_PRODUCT_BITS-1]}}, value} ^ {WIDE_BITS{invert}};
-  endfunction
 
   // Pairs of products for the 16-bit results
-  for (genvar sum = 0; sum < 8; sum++) begin : g_narrow
-    logic [NARROW_BITS-1:0] first;
-    logic [NARROW_BITS-1:0] second;
-    logic [NARROW_BITS-1:0] constant;
-    logic [NARROW_BITS-1:0] save_sum;
-    logic [NARROW_BITS-1:0] save_carry;
+  for (genvar result = 0; result < 8; result++) begin : g_narrow
+    vector_t [4:0] term;
+    vector_t [2:0] level1;
+    vector_t [2:0] level2;
+    vector_t [1:0] level3;
 
-    assign first = narrow_term(product[2*sum], negate[2*sum]);
-    assign second = narrow_term(product[2*sum+1], negate[2*sum+1]);
-    assign constant = narrow_round | NARROW_BITS'(negate[2*sum]) | NARROW_BITS'(negate[2*sum+1]);
+    assign term[0] = vector_t'(sum[2*result]);
+    assign term[1] = vector_t'(carry[2*result]);
+    assign term[2] = vector_t'(sum[2*result+1]);
+    assign term[3] = vector_t'(carry[2*result+1]);
+    assign term[4] = narrow_constant;
 
-    // Compress three terms to two
-    assign save_sum = first ^ second ^ constant;
-    assign save_carry = {
-      (first[NARROW_BITS-2:0] & second[NARROW_BITS-2:0]) |
-          (first[NARROW_BITS-2:0] & constant[NARROW_BITS-2:0]) |
-          (second[NARROW_BITS-2:0] & constant[NARROW_BITS-2:0]),
-      1'b0
-    };
+    // Compress five terms to two
+    assign level1[0] = compress_sum(term[0], term[1], term[2]);
+    assign level1[1] = compress_carry(term[0], term[1], term[2]);
+    assign level1[2] = term[3];
+    assign level2[0] = compress_sum(level1[0], level1[1], level1[2]);
+    assign level2[1] = compress_carry(level1[0], level1[1], level1[2]);
+    assign level2[2] = term[4];
+    assign level3[0] = compress_sum(level2[0], level2[1], level2[2]);
+    assign level3[1] = compress_carry(level2[0], level2[1], level2[2]);
 
-    assign narrow[sum] = save_sum + save_carry;
+    assign narrow[result] = level3[0][NARROW_BITS-1:0] + level3[1][NARROW_BITS-1:0];
   end
 
   // Groups of four products for the 32-bit and 64-bit results
-  for (genvar sum = 0; sum < 4; sum++) begin : g_wide
-    logic [4:0][WIDE_BITS-1:0] term;
-    logic [2:0] negated;
-    logic [2:0][WIDE_BITS-1:0] save_sum;
-    logic [2:0][WIDE_BITS-1:0] save_carry;
-
-    assign negated = 3'(negate[4*sum]) + 3'(negate[4*sum+1]) + 3'(negate[4*sum+2]) +
-        3'(negate[4*sum+3]);
+  for (genvar result = 0; result < 4; result++) begin : g_wide
+    vector_t [8:0] term;
+    vector_t [5:0] level1;
+    vector_t [3:0] level2;
+    vector_t [2:0] level3;
+    vector_t [1:0] level4;
 
     // A word product is high x high above low x low, with both cross products at bit 16
     always_comb begin
-      if (word_products) begin
-        term[0] = {product[4*sum+1][WIDE_BITS/2-1:0], product[4*sum][WIDE_BITS/2-1:0]};
-        term[1] = '0;
-        term[2] = wide_term(product[4*sum+2], 1'b0) << 16;
-        term[3] = wide_term(product[4*sum+3], 1'b0) << 16;
-      end else begin
-        for (int k = 0; k < 4; k++) term[k] = wide_term(product[4*sum+k], negate[4*sum+k]);
+      for (int tile = 0; tile < 4; tile++) begin
+        term[2*tile]   = vector_t'(sum[4*result+tile]);
+        term[2*tile+1] = vector_t'(carry[4*result+tile]);
       end
-      term[4] = wide_round | WIDE_BITS'(negated);
+      if (word_products) begin
+        term[2] = term[2] << 32;
+        term[3] = term[3] << 32;
+        term[4] = term[4] << 16;
+        term[5] = term[5] << 16;
+        term[6] = term[6] << 16;
+        term[7] = term[7] << 16;
+      end
+      term[8] = wide_constant;
     end
 
-    // Compress five terms to two
-    always_comb begin
-      save_sum[0] = term[0] ^ term[1] ^ term[2];
-      save_carry[0] = ((term[0] & term[1]) | (term[0] & term[2]) | (term[1] & term[2])) << 1;
-      save_sum[1] = save_sum[0] ^ save_carry[0] ^ term[3];
-      save_carry[1] = ((save_sum[0] & save_carry[0]) | (save_sum[0] & term[3]) |
-                       (save_carry[0] & term[3])) << 1;
-      save_sum[2] = save_sum[1] ^ save_carry[1] ^ term[4];
-      save_carry[2] = ((save_sum[1] & save_carry[1]) | (save_sum[1] & term[4]) |
-                       (save_carry[1] & term[4])) << 1;
+    // Compress nine terms to two
+    for (genvar group = 0; group < 3; group++) begin : g_level1
+      assign level1[2*group] = compress_sum(term[3*group], term[3*group+1], term[3*group+2]);
+      assign level1[2*group+1] = compress_carry(term[3*group], term[3*group+1], term[3*group+2]);
     end
 
-    assign wide[sum] = save_sum[2] + save_carry[2];
+    for (genvar group = 0; group < 2; group++) begin : g_level2
+      assign level2[2*group] = compress_sum(level1[3*group], level1[3*group+1], level1[3*group+2]);
+      assign level2[2*group+1] = compress_carry(level1[3*group], level1[3*group+1],
+                                                level1[3*group+2]);
+    end
+
+    assign level3[0] = compress_sum(level2[0], level2[1], level2[2]);
+    assign level3[1] = compress_carry(level2[0], level2[1], level2[2]);
+    assign level3[2] = level2[3];
+    assign level4[0] = compress_sum(level3[0], level3[1], level3[2]);
+    assign level4[1] = compress_carry(level3[0], level3[1], level3[2]);
+
+    assign wide[result] = level4[0] + level4[1];
   end
 
 endmodule

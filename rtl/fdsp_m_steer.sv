@@ -10,7 +10,8 @@ module fdsp_m_steer
     input logic [3:0][23:0] sig_a,
     input logic [3:0][23:0] sig_b,
     output logic [M_TILES-1:0][M_TILE_BITS-1:0] tile_a,
-    output logic [M_TILES-1:0][M_TILE_BITS-1:0] tile_b
+    output logic [M_TILES-1:0][M_TILE_BITS-1:0] tile_b,
+    output logic [M_TILES-1:0] tile_negate
 );
 
   localparam int unsigned HALVES = 8;
@@ -34,6 +35,18 @@ module fdsp_m_steer
   function automatic logic [M_TILE_BITS-1:0] low_part(input logic [15:0] half);
     return {1'b0, half};
   endfunction
+
+  // Products that enter their sum negated
+  always_comb begin
+    tile_negate = '0;
+    case (op)
+      OP_CMPY2: tile_negate = 16'h0202;
+      OP_CMPYR4: tile_negate = 16'h2222;
+      OP_CMPYR4C: tile_negate = 16'h4444;
+      OP_CMATMPY, OP_CMATMPYA, OP_CMATMPYR: tile_negate = 16'h0A0A;
+      default: ;
+    endcase
+  end
 
   always_comb begin
     tile_a = '0;

@@ -49,6 +49,8 @@ module fdsp_m_unit
   logic [M_TILES-1:0][M_TILE_BITS-1:0] steer_b;
   logic [M_TILES-1:0][M_TILE_BITS-1:0] tile_a;
   logic [M_TILES-1:0][M_TILE_BITS-1:0] tile_b;
+  logic [M_TILES-1:0] steer_negate;
+  logic [M_TILES-1:0] tile_negate;
   logic e2_valid;
   stage_t e2_stage;
 
@@ -60,7 +62,8 @@ module fdsp_m_unit
       .sig_a(sig_a),
       .sig_b(sig_b),
       .tile_a(steer_a),
-      .tile_b(steer_b)
+      .tile_b(steer_b),
+      .tile_negate(steer_negate)
   );
 
   always_ff @(posedge clk) begin
@@ -73,23 +76,35 @@ module fdsp_m_unit
 
   always_ff @(posedge clk) begin
     if (commit) begin
-      tile_a   <= steer_a;
-      tile_b   <= steer_b;
-      e2_stage <= e1_stage;
+      tile_a      <= steer_a;
+      tile_b      <= steer_b;
+      tile_negate <= steer_negate;
+      e2_stage    <= e1_stage;
     end
   end
 
-  // E2: tile multiply
-  logic [M_TILES-1:0][M_PRODUCT_BITS-1:0] tile_product;
-  logic [M_TILES-1:0][M_PRODUCT_BITS-1:0] product;
+  // Decode word products a stage early, because the select fans out to every wide term of E3
+  function automatic logic word_product_op(input logic [7:0] op);
+    return op == OP_MPY32L4 || op == OP_MPY32RH4 || op == OP_MPY32F2 || op == OP_MPY32UF2 ||
+        op == OP_FMPY4 || op == OP_FCMPY;
+  endfunction
+
+  // E2: tile products in carry-save form
+  logic [M_TILES-1:0][M_PRODUCT_BITS-1:0] tile_sum;
+  logic [M_TILES-1:0][M_PRODUCT_BITS-1:0] tile_carry;
+  logic [M_TILES-1:0][M_PRODUCT_BITS-1:0] product_sum;
+  logic [M_TILES-1:0][M_PRODUCT_BITS-1:0] product_carry;
   logic e3_valid;
   stage_t e3_stage;
+  logic e3_word;
 
   for (genvar tile = 0; tile < M_TILES; tile++) begin : g_tile
     fdsp_m_tile u_tile (
         .a(tile_a[tile]),
         .b(tile_b[tile]),
-        .product(tile_product[tile])
+        .negate(tile_negate[tile]),
+        .sum(tile_sum[tile]),
+        .carry(tile_carry[tile])
     );
   end
 
@@ -103,8 +118,10 @@ module fdsp_m_unit
 
   always_ff @(posedge clk) begin
     if (!issue.stall && e2_valid) begin
-      product  <= tile_product;
-      e3_stage <= e2_stage;
+      product_sum   <= tile_sum;
+      product_carry <= tile_carry;
+      e3_stage      <= e2_stage;
+      e3_word       <= word_product_op(e2_stage.op);
     end
   end
 
@@ -121,7 +138,9 @@ module fdsp_m_unit
       .WIDE_BITS  (WIDE_BITS)
   ) u_reduce (
       .op(e3_stage.op),
-      .product(product),
+      .word_products(e3_word),
+      .sum(product_sum),
+      .carry(product_carry),
       .narrow(reduce_narrow),
       .wide(reduce_wide)
   );
