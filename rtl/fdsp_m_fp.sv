@@ -29,6 +29,38 @@ module fdsp_m_fp
   localparam logic signed [9:0] BIAS = 10'sd127;
   localparam logic [31:0] CANONICAL_NAN = 32'h7FC0_0000;
   localparam logic [30:0] INFINITY = 31'h7F80_0000;
+  localparam logic [30:0] MAX_FINITE = 31'h7F7F_FFFF;
+  localparam int unsigned MANT_BITS = 24;
+  localparam int unsigned DENORM_MAX = 26;
+  localparam int unsigned SHIFTED_BITS = SIG_BITS + DENORM_MAX;
+  localparam logic [1:0] RM_NEAREST = 2'd0;
+  localparam logic [1:0] RM_ZERO = 2'd1;
+  localparam logic [1:0] RM_DOWN = 2'd2;
+  localparam logic [1:0] RM_UP = 2'd3;
+
+  function automatic logic round_up(input logic [1:0] mode, input logic negative,
+                                    input logic odd, input logic half, input logic below);
+    case (mode)
+      RM_NEAREST: return half && (below || odd);
+      RM_DOWN: return negative && (half || below);
+      RM_UP: return !negative && (half || below);
+      RM_ZERO: return 1'b0;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  // Add one through a Kogge-Stone chain of ANDs, so that the carry takes five gate levels and
+  // not a ripple through the whole field
+  function automatic logic [30:0] plus_one(input logic [30:0] value);
+    logic [30:0] ones;
+    ones = value;
+    for (int span = 1; span < 31; span = 2 * span) begin
+      for (int bit_index = 30; bit_index >= span; bit_index--) begin
+        ones[bit_index] = ones[bit_index] & ones[bit_index-span];
+      end
+    end
+    return value ^ {ones[29:0], 1'b1};
+  endfunction
 
   typedef enum logic [1:0] {
     KIND_FINITE,
@@ -39,10 +71,16 @@ module fdsp_m_fp
 
   typedef struct packed {
     logic sign;
-    logic signed [9:0] exp;
     kind_e kind;
     logic invalid;
   } lane_t;
+
+  // Exponent of the leading one and the right shift that a subnormal result takes
+  typedef struct packed {
+    logic signed [9:0] exp;
+    logic subnormal;
+    logic [4:0] shift;
+  } scale_t;
 
   // E1 keeps both exponents, whose sum would not fit behind the pre-normalize
   typedef struct packed {
@@ -127,10 +165,21 @@ module fdsp_m_fp
     end
   end
 
+  // Find the right shift of a result whose leading one has this exponent
+  function automatic scale_t scale(input logic signed [9:0] exp);
+    logic signed [9:0] below;
+    below = 10'sd1 - exp;
+    if (exp >= 10'sd1) return '{exp: exp, subnormal: 1'b0, shift: 5'd0};
+    if (below > $signed(10'(DENORM_MAX))) return '{exp: exp, subnormal: 1'b1, shift: 5'(DENORM_MAX)};
+    return '{exp: exp, subnormal: 1'b1, shift: below[4:0]};
+  endfunction
+
   // E2 and E3 carry the lane state beside the tiles
   unpacked_t [LANES-1:0] e2_lane;
-  lane_t [LANES-1:0] e2_sum;
+  lane_t [LANES-1:0] e2_class;
+  scale_t [LANES-1:0][1:0] e2_scale;
   lane_t [LANES-1:0] e3_lane;
+  scale_t [LANES-1:0][1:0] e3_scale;
   logic [FPCR_RM_W-1:0] e2_rm;
   logic [FPCR_RM_W-1:0] e3_rm;
 
@@ -141,27 +190,32 @@ module fdsp_m_fp
     end
   end
 
-  // E2: biased exponent of product bit 46, the lowest place of its leading one
+  // E2: exponent of product bit 46, and of bit 47 should the product reach it, with the
+  // subnormal shift of each, so that E3 only picks one
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      e2_sum[lane].sign = e2_lane[lane].sign;
-      e2_sum[lane].exp = e2_lane[lane].a_exp + e2_lane[lane].b_exp - BIAS;
-      e2_sum[lane].kind = e2_lane[lane].kind;
-      e2_sum[lane].invalid = e2_lane[lane].invalid;
+      logic signed [9:0] exp;
+      exp = e2_lane[lane].a_exp + e2_lane[lane].b_exp - BIAS;
+      e2_class[lane].sign = e2_lane[lane].sign;
+      e2_class[lane].kind = e2_lane[lane].kind;
+      e2_class[lane].invalid = e2_lane[lane].invalid;
+      e2_scale[lane][0] = scale(exp);
+      e2_scale[lane][1] = scale(exp + 10'sd1);
     end
   end
 
   always_ff @(posedge clk) begin
     if (load_e3) begin
-      e3_lane <= e2_sum;
-      e3_rm   <= e2_rm;
+      e3_lane  <= e2_class;
+      e3_scale <= e2_scale;
+      e3_rm    <= e2_rm;
     end
   end
 
   // E3: normalize by one place, keeping the leading one on top
   logic [LANES-1:0][SIG_BITS-1:0] e3_sig;
   logic [LANES-1:0] e3_sticky;
-  lane_t [LANES-1:0] e3_norm;
+  scale_t [LANES-1:0] e3_pick;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_normalize
     logic high;
@@ -169,8 +223,7 @@ module fdsp_m_fp
     assign high = product[lane][47];
 
     always_comb begin
-      e3_norm[lane] = e3_lane[lane];
-      e3_norm[lane].exp = e3_lane[lane].exp + 10'(high);
+      e3_pick[lane] = e3_scale[lane][high];
       if (high) begin
         e3_sig[lane]    = product[lane][47-:SIG_BITS];
         e3_sticky[lane] = |product[lane][47-SIG_BITS:0];
@@ -184,13 +237,15 @@ module fdsp_m_fp
   logic [LANES-1:0][SIG_BITS-1:0] e4_sig;
   logic [LANES-1:0] e4_sticky;
   lane_t [LANES-1:0] e4_lane;
+  scale_t [LANES-1:0] e4_scale;
   logic [FPCR_RM_W-1:0] e4_rm;
 
   always_ff @(posedge clk) begin
     if (load_e4) begin
       e4_sig    <= e3_sig;
       e4_sticky <= e3_sticky;
-      e4_lane   <= e3_norm;
+      e4_lane   <= e3_lane;
+      e4_scale  <= e3_pick;
       e4_rm     <= e3_rm;
     end
   end
@@ -199,24 +254,58 @@ module fdsp_m_fp
   logic [LANES-1:0][FP_FLAGS_W-1:0] lane_flags;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_round
-    logic [31:0] rounded;
+    logic sign;
+    logic signed [9:0] exp;
+    logic [SHIFTED_BITS-1:0] shifted;
+    logic [MANT_BITS-2:0] fraction;
+    logic guard;
+    logic rest;
+    logic increment;
+    logic [30:0] truncated;
+    logic [30:0] rounded;
+    logic normal_carry;
+    logic tiny;
+    logic huge;
+    logic to_infinity;
+    logic [31:0] finite;
     logic overflow;
     logic underflow;
     logic inexact;
 
-    fdsp_fp_round #(
-        .SIG_W(SIG_BITS)
-    ) u_round (
-        .sign(e4_lane[lane].sign),
-        .exp(e4_lane[lane].exp),
-        .sig(e4_sig[lane]),
-        .sticky(e4_sticky[lane]),
-        .rm(e4_rm),
-        .result(rounded),
-        .overflow(overflow),
-        .underflow(underflow),
-        .inexact(inexact)
+    assign sign = e4_lane[lane].sign;
+    assign exp  = e4_scale[lane].exp;
+
+    // Move a result below the normal range into the subnormal position
+    assign shifted = {e4_sig[lane], {DENORM_MAX{1'b0}}} >> e4_scale[lane].shift;
+
+    // Pick the kept bits, guard and sticky
+    assign fraction = shifted[SHIFTED_BITS-2-:MANT_BITS-1];
+    assign guard = shifted[SHIFTED_BITS-1-MANT_BITS];
+    assign rest = |shifted[SHIFTED_BITS-2-MANT_BITS:0] || e4_sticky[lane];
+    assign increment = round_up(e4_rm, sign, fraction[0], guard, rest);
+
+    // Round, letting the carry run into the exponent field
+    assign truncated = {e4_scale[lane].subnormal ? 8'd0 : exp[7:0], fraction};
+    assign rounded = increment ? plus_one(truncated) : truncated;
+
+    // Tininess after rounding, as if the exponent were unbounded
+    assign normal_carry = &e4_sig[lane][SIG_BITS-1-:MANT_BITS] && round_up(
+        e4_rm,
+        sign,
+        e4_sig[lane][SIG_BITS-MANT_BITS],
+        e4_sig[lane][SIG_BITS-1-MANT_BITS],
+        |e4_sig[lane][SIG_BITS-2-MANT_BITS:0] || e4_sticky[lane]
     );
+    assign tiny = e4_scale[lane].subnormal && !(exp == 10'sd0 && normal_carry);
+
+    // Overflow and the final pattern
+    assign huge = exp > 10'sd254 || (!e4_scale[lane].subnormal && rounded[30:23] == 8'hFF);
+    assign to_infinity = e4_rm == RM_NEAREST || (e4_rm == RM_UP && !sign) ||
+        (e4_rm == RM_DOWN && sign);
+    assign finite = huge ? {sign, to_infinity ? INFINITY : MAX_FINITE} : {sign, rounded};
+    assign overflow = huge;
+    assign inexact = huge || guard || rest;
+    assign underflow = tiny && (guard || rest);
 
     // Flags {inexact, underflow, overflow, invalid}
     always_comb begin
@@ -234,7 +323,7 @@ module fdsp_m_fp
           lane_flags[lane] = 4'b0000;
         end
         default: begin
-          result[32*lane+:32] = rounded;
+          result[32*lane+:32] = finite;
           lane_flags[lane] = {inexact, underflow, overflow, 1'b0};
         end
       endcase

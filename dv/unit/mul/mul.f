@@ -8,7 +8,6 @@
 ../../../rtl/fdsp_m_steer.sv
 ../../../rtl/fdsp_m_reduce.sv
 ../../../rtl/fdsp_m_fit.sv
-../../../rtl/fdsp_fp_round.sv
 ../../../rtl/fdsp_m_fp_unpack.sv
 ../../../rtl/fdsp_m_fp.sv
 ../../../rtl/fdsp_m_unit.sv
