@@ -184,6 +184,9 @@ module fdsp_mul_tb;
   int unsigned fp_stage_stalls[STAGES];
   int unsigned fp_results;
   int unsigned fp_flagged;
+  int unsigned wrap_tests;
+  bit wrap_seen[OPS][M_TILES];
+  bit wrap_used[OPS][M_TILES];
   bit stall;
 
   // Draw random bits already cut to their width
@@ -470,6 +473,114 @@ module fdsp_mul_tb;
       end
     end
     $display("[tb] queued %0d accumulating chains, %0d instructions", chains * UNITS, links);
+  endtask
+
+  // Queue word and binary32 products that make the tile vectors wrap. Every pair of the list goes
+  // through every lane, so each tile sees each pair of its halves.
+  task automatic queue_wrapping();
+    logic [31:0] words[] = '{
+        32'h8000_0000,
+        32'h7FFF_FFFF,
+        32'hFFFF_FFFF,
+        32'h0000_FFFF,
+        32'hFFFF_0000,
+        32'h8000_FFFF,
+        32'h7FFF_0001,
+        32'h0001_8000,
+        32'hAAAA_5555,
+        32'h5555_AAAA,
+        32'h0000_0001,
+        32'hFFFF_8000,
+        32'h8001_7FFF,
+        32'hC000_4000
+    };
+    logic [31:0] floats[] = '{
+        32'h3FFF_FFFF,
+        32'hBF80_0000,
+        32'h3FC0_0000,
+        32'hC0AA_AAAA,
+        32'h3FD5_5555,
+        32'h3F80_0001,
+        32'h007F_FFFF,
+        32'h8000_0001,
+        32'h4F7F_FF00,
+        32'hB37F_80FF,
+        32'h7F7F_FFFF,
+        32'h0080_0000,
+        32'h3F7F_FFFF,
+        32'hC2FF_FF81
+    };
+    logic [7:0] word_ops[4] = '{OP_MPY32L4, OP_MPY32RH4, OP_MPY32F2, OP_MPY32UF2};
+    logic [127:0] a;
+    logic [127:0] b;
+    logic [7:0] op;
+    int pairs;
+    int lanes;
+    int count;
+    int first;
+    int second;
+    test_t t;
+
+    count = 0;
+    foreach (word_ops[k]) begin
+      op = word_ops[k];
+      lanes = src1_pair(op) ? 2 : 4;
+      pairs = words.size() * words.size();
+      for (int n = 0; n < pairs; n++) begin
+        a = '0;
+        b = '0;
+        for (int lane = 0; lane < lanes; lane++) begin
+          first = ((n + lane) % pairs) / words.size();
+          second = ((n + lane) % pairs) % words.size();
+          a[32*lane+:32] = words[first];
+          b[32*lane+:32] = words[second];
+        end
+        t = make_test(count % UNITS, "wrap", op, random_dst(op), presented(a, src1_pair(op)),
+                      presented(b, src2_pair(op)), 1'b0, 1'(draw(1)));
+        queue[count%UNITS].push_back(t);
+        count++;
+      end
+    end
+
+    pairs = floats.size() * floats.size();
+    for (int n = 0; n < pairs; n++) begin
+      for (int lane = 0; lane < 4; lane++) begin
+        first = ((n + lane) % pairs) / floats.size();
+        second = ((n + lane) % pairs) % floats.size();
+        a[32*lane+:32] = floats[first];
+        b[32*lane+:32] = floats[second];
+      end
+      t = make_test(count % UNITS, "wrap", OP_FMPY4, random_dst(OP_FMPY4), a, b, 1'b0,
+                    1'(draw(1)));
+      queue[count%UNITS].push_back(t);
+      count++;
+      t = make_test(count % UNITS, "wrap", OP_FCMPY, random_dst(OP_FCMPY),
+                    presented(a[63:0], 1'b1), presented(b[127:64], 1'b1), 1'b0, 1'(draw(1)));
+      queue[count%UNITS].push_back(t);
+      count++;
+    end
+    $display("[tb] queued %0d word and binary32 products chosen to wrap the tile vectors", count);
+  endtask
+
+  // A tile's vectors wrap when either has its top bit set. Read as 34-bit two's-complement
+  // numbers they then add to 2^34 less than their columns do, which only E3's constant may undo.
+  function automatic bit vectors_wrap(logic [M_PRODUCT_BITS-1:0] sum,
+                                      logic [M_PRODUCT_BITS-1:0] carry);
+    return sum[M_PRODUCT_BITS-1] || carry[M_PRODUCT_BITS-1];
+  endfunction
+
+  // Record which tiles of a directed product in E3 hold overflowing vectors
+  task automatic sample_wrap(int unit, int index, logic [7:0] op);
+    logic [M_TILES-1:0][M_PRODUCT_BITS-1:0] sum;
+    logic [M_TILES-1:0][M_PRODUCT_BITS-1:0] carry;
+    int tiles;
+    sum = (unit == 0) ? u_m1.product_sum : u_m2.product_sum;
+    carry = (unit == 0) ? u_m1.product_carry : u_m2.product_carry;
+    tiles = (op == OP_MPY32F2 || op == OP_MPY32UF2) ? M_TILES / 2 : M_TILES;
+    for (int tile = 0; tile < tiles; tile++) begin
+      wrap_used[index][tile] = 1'b1;
+      if (vectors_wrap(sum[tile], carry[tile])) wrap_seen[index][tile] = 1'b1;
+    end
   endtask
 
   // Random operands, every opcode, both lane modes
@@ -819,6 +930,11 @@ module fdsp_mul_tb;
       automatic logic [7:0] op = flight[i].t.instr[11:4];
       automatic logic [4:0] dst = flight[i].t.instr[27:23];
 
+      if (flight[i].issued + 2 == ucycle && flight[i].t.group == "wrap") begin
+        sample_wrap(u, op_index(op), op);
+        if (!stall) wrap_tests++;
+      end
+
       if (flight[i].issued + 2 == ucycle && m_accumulates(op)) begin
         acc_due[u] = 1'b1;
         if (acc_req[u] !== 1'b1 || acc_reg[u] !== dst) begin
@@ -998,6 +1114,11 @@ module fdsp_mul_tb;
     foreach (fp_stage_stalls[i]) fp_stage_stalls[i] = 0;
     fp_results = 0;
     fp_flagged = 0;
+    wrap_tests = 0;
+    foreach (wrap_seen[i, j]) begin
+      wrap_seen[i][j] = 1'b0;
+      wrap_used[i][j] = 1'b0;
+    end
     for (int u = 0; u < UNITS; u++) begin
       for (int r = 0; r < 32; r++) regs[u][r] = $urandom;
     end
@@ -1015,6 +1136,7 @@ module fdsp_mul_tb;
       $error("[tb] +vectors=<folder of the .M vector files> is not given");
     end
     queue_fp_vectors();
+    queue_wrapping();
     queue_random(count);
     $display("[tb] %0d tests for .M1, %0d for .M2, stalls in %0d%% of cycles", queue[0].size(),
              queue[1].size(), stall_percent);
@@ -1072,6 +1194,22 @@ module fdsp_mul_tb;
       end
       @(negedge clk);
     end
+
+    // Every tile of every directed mode must have held overflowing vectors
+    foreach (wrap_used[i, j]) begin
+      if (wrap_used[i][j] && !wrap_seen[i][j]) begin
+        errors++;
+        $error("[tb] %0s: the vectors of tile %0d never overflowed in the directed products",
+               op_names[i], j);
+      end
+    end
+    foreach (op_codes[i]) begin
+      if (op_codes[i] >= OP_MPY32L4 && !wrap_used[i][0]) begin
+        errors++;
+        $error("[tb] %0s: no directed product reached E3", op_names[i]);
+      end
+    end
+    $display("[tb] %0d directed word and binary32 products reached E3", wrap_tests);
 
     // Every stage must have seen a stall with an instruction in it
     foreach (stage_stalls[i]) begin
