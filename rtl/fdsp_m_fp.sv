@@ -212,41 +212,22 @@ module fdsp_m_fp
     end
   end
 
-  // E3: normalize by one place, keeping the leading one on top
-  logic [LANES-1:0][SIG_BITS-1:0] e3_sig;
-  logic [LANES-1:0] e3_sticky;
-  scale_t [LANES-1:0] e3_pick;
-
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_normalize
-    logic high;
-
-    assign high = product[lane][47];
-
-    always_comb begin
-      e3_pick[lane] = e3_scale[lane][high];
-      if (high) begin
-        e3_sig[lane]    = product[lane][47-:SIG_BITS];
-        e3_sticky[lane] = |product[lane][47-SIG_BITS:0];
-      end else begin
-        e3_sig[lane]    = product[lane][46-:SIG_BITS];
-        e3_sticky[lane] = |product[lane][46-SIG_BITS:0];
-      end
-    end
-  end
-
-  logic [LANES-1:0][SIG_BITS-1:0] e4_sig;
+  // E3: the product's top bits, and whether any below them is set
+  logic [LANES-1:0][SIG_BITS:0] e4_top;
   logic [LANES-1:0] e4_sticky;
   lane_t [LANES-1:0] e4_lane;
-  scale_t [LANES-1:0] e4_scale;
+  scale_t [LANES-1:0][1:0] e4_scale;
   logic [FPCR_RM_W-1:0] e4_rm;
 
   always_ff @(posedge clk) begin
     if (load_e4) begin
-      e4_sig    <= e3_sig;
-      e4_sticky <= e3_sticky;
-      e4_lane   <= e3_lane;
-      e4_scale  <= e3_pick;
-      e4_rm     <= e3_rm;
+      for (int lane = 0; lane < LANES; lane++) begin
+        e4_top[lane]    <= product[lane][47-:SIG_BITS+1];
+        e4_sticky[lane] <= |product[lane][46-SIG_BITS:0];
+      end
+      e4_lane  <= e3_lane;
+      e4_scale <= e3_scale;
+      e4_rm    <= e3_rm;
     end
   end
 
@@ -255,6 +236,10 @@ module fdsp_m_fp
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_round
     logic sign;
+    logic high;
+    logic [SIG_BITS-1:0] sig;
+    logic sticky;
+    scale_t pick;
     logic signed [9:0] exp;
     logic [SHIFTED_BITS-1:0] shifted;
     logic [MANT_BITS-2:0] fraction;
@@ -273,33 +258,40 @@ module fdsp_m_fp
     logic inexact;
 
     assign sign = e4_lane[lane].sign;
-    assign exp  = e4_scale[lane].exp;
+
+    // Normalize by one place, keeping the leading one on top. The top product bit arrives last
+    // from E3's adder, so this select waits for E4.
+    assign high = e4_top[lane][SIG_BITS];
+    assign sig = high ? e4_top[lane][SIG_BITS:1] : e4_top[lane][SIG_BITS-1:0];
+    assign sticky = e4_sticky[lane] || (high && e4_top[lane][0]);
+    assign pick = e4_scale[lane][high];
+    assign exp = pick.exp;
 
     // Move a result below the normal range into the subnormal position
-    assign shifted = {e4_sig[lane], {DENORM_MAX{1'b0}}} >> e4_scale[lane].shift;
+    assign shifted = {sig, {DENORM_MAX{1'b0}}} >> pick.shift;
 
     // Pick the kept bits, guard and sticky
     assign fraction = shifted[SHIFTED_BITS-2-:MANT_BITS-1];
     assign guard = shifted[SHIFTED_BITS-1-MANT_BITS];
-    assign rest = |shifted[SHIFTED_BITS-2-MANT_BITS:0] || e4_sticky[lane];
+    assign rest = |shifted[SHIFTED_BITS-2-MANT_BITS:0] || sticky;
     assign increment = round_up(e4_rm, sign, fraction[0], guard, rest);
 
     // Round, letting the carry run into the exponent field
-    assign truncated = {e4_scale[lane].subnormal ? 8'd0 : exp[7:0], fraction};
+    assign truncated = {pick.subnormal ? 8'd0 : exp[7:0], fraction};
     assign rounded = increment ? plus_one(truncated) : truncated;
 
     // Tininess after rounding, as if the exponent were unbounded
-    assign normal_carry = &e4_sig[lane][SIG_BITS-1-:MANT_BITS] && round_up(
+    assign normal_carry = &sig[SIG_BITS-1-:MANT_BITS] && round_up(
         e4_rm,
         sign,
-        e4_sig[lane][SIG_BITS-MANT_BITS],
-        e4_sig[lane][SIG_BITS-1-MANT_BITS],
-        |e4_sig[lane][SIG_BITS-2-MANT_BITS:0] || e4_sticky[lane]
+        sig[SIG_BITS-MANT_BITS],
+        sig[SIG_BITS-1-MANT_BITS],
+        |sig[SIG_BITS-2-MANT_BITS:0] || sticky
     );
-    assign tiny = e4_scale[lane].subnormal && !(exp == 10'sd0 && normal_carry);
+    assign tiny = pick.subnormal && !(exp == 10'sd0 && normal_carry);
 
     // Overflow and the final pattern
-    assign huge = exp > 10'sd254 || (!e4_scale[lane].subnormal && rounded[30:23] == 8'hFF);
+    assign huge = exp > 10'sd254 || (!pick.subnormal && rounded[30:23] == 8'hFF);
     assign to_infinity = e4_rm == RM_NEAREST || (e4_rm == RM_UP && !sign) ||
         (e4_rm == RM_DOWN && sign);
     assign finite = huge ? {sign, to_infinity ? INFINITY : MAX_FINITE} : {sign, rounded};
