@@ -1,6 +1,6 @@
 # Formal proofs
 
-FORMAL_JOBS := dispatch ls_unit l_unit fp_unit m_unit ldst
+FORMAL_JOBS := dispatch $(foreach unit,ls_unit l_unit fp_unit m_unit ldst,$(unit).a $(unit).b)
 FORMAL_TIMEOUT ?= 1200
 FORMAL_SIM_LIST := formal/fdsp_formal_sim.f
 FORMAL_SIM_TESTS := top_random_legal_s1 top_random_legal_s2 top_dport_order_s1 \
@@ -9,12 +9,14 @@ FORMAL_DIR := $(BUILD)/formal
 
 .PHONY: formal
 
-# Run one proof; the report judges it, so a failing job does not stop the others
+# Run one proof, named file.task for a task of a file; the report judges it, so a failing job
+# does not stop the others
 $(FORMAL_DIR)/%/finished: FORCE
 	@rm -rf $(@D) && mkdir -p $(FORMAL_DIR)
-	@echo "[formal] $*: running formal/$*.sby"
+	@echo "[formal] $*: running formal/$(basename $*).sby $(patsubst .%,%,$(suffix $*))"
 	@start=$$(date +%s); \
-	(cd formal && timeout -k 10 $(FORMAL_TIMEOUT) sby -f -d $(abspath $(@D)) $*.sby) > $(FORMAL_DIR)/$*.log 2>&1; \
+	(cd formal && timeout -k 10 $(FORMAL_TIMEOUT) sby -f -d $(abspath $(@D)) $(basename $*).sby \
+	  $(patsubst .%,%,$(suffix $*))) > $(FORMAL_DIR)/$*.log 2>&1; \
 	status=$$?; mkdir -p $(@D); \
 	echo "[formal] $*: sby exit status $$status after $$(( $$(date +%s) - start )) s, log in $(FORMAL_DIR)/$*.log"; \
 	echo $$status > $@

@@ -1,3 +1,7 @@
+[tasks]
+a
+b
+
 [options]
 mode prove
 
@@ -5,7 +9,8 @@ mode prove
 abc pdr
 
 [script]
-read_slang -D FORMAL --top fdsp_ldst_formal -F rtl/fdsp_cluster.f -F formal/fdsp_formal.f
+a: read_slang -D FORMAL --top fdsp_ldst_formal -G SLOT=fdsp_pkg::SLOT_D1 -F rtl/fdsp_cluster.f -F formal/fdsp_formal.f
+b: read_slang -D FORMAL --top fdsp_ldst_formal -G SLOT=fdsp_pkg::SLOT_D2 -F rtl/fdsp_cluster.f -F formal/fdsp_formal.f
 prep -top fdsp_ldst_formal
 
 [files]
