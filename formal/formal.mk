@@ -35,7 +35,7 @@ $(FORMAL_DIR)/sim/%/sim.result: FORCE
 formal: $(foreach job,$(FORMAL_JOBS),$(FORMAL_DIR)/$(job)/finished) \
   $(foreach test,$(FORMAL_SIM_TESTS),$(FORMAL_DIR)/sim/$(test)/sim.result)
 	@status=0; \
-	python3 formal/report.py $(addprefix $(FORMAL_DIR)/,$(FORMAL_JOBS)) || status=1; \
+	python3 formal/report.py $(KNOWN_FAILURES) $(addprefix $(FORMAL_DIR)/,$(FORMAL_JOBS)) || status=1; \
 	for test in $(FORMAL_SIM_TESTS); do \
 	  result=$$(cat $(FORMAL_DIR)/sim/$$test/sim.result); \
 	  echo "[formal] simulator $$test: $$result"; \

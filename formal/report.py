@@ -37,12 +37,34 @@ def describe_depth(options, status):
     return f"{mode}, depth {depth}"
 
 
-def report(job_dir):
+def read_known(path):
+    known = {}
+    if path.is_file():
+        for line in path.read_text().splitlines():
+            name, _, reason = line.strip().partition(" ")
+            if name and not name.startswith("#"):
+                known[name] = reason.strip() or "no reason given"
+    return known
+
+
+def exit_status(job_dir):
+    finished = job_dir / "finished"
+    if not finished.is_file():
+        return None
+    text = finished.read_text().strip()
+    return int(text) if text.isdigit() else None
+
+
+def report(job_dir, known):
     name = job_dir.name
     status_file = job_dir / "status"
+    code = exit_status(job_dir)
+    if code == 124 or code == 137:
+        print(f"[formal] {name}: timed out (exit status {code})")
+        return "fail"
     if not status_file.is_file():
-        print(f"[formal] {name}: no status, the job did not finish")
-        return False
+        print(f"[formal] {name}: no status, the job did not finish (exit status {code})")
+        return "fail"
     words = status_file.read_text().split()
     status = words[0] if words else "NONE"
     options = read_options(job_dir)
@@ -53,10 +75,11 @@ def report(job_dir):
         check=False,
     )
     rows = [row for row in csv.DictReader(io.StringIO(listing.stdout)) if row.get("kind") == "ASSERT"]
-    ok = status == "PASS"
+    ok = status == "PASS" and code == 0
     if not rows:
         print(f"[formal] {name}: no property results could be read")
         ok = False
+    failed = []
     latest = {}
     for row in rows:
         latest[row["name"]] = row
@@ -73,16 +96,31 @@ def report(job_dir):
         print(f"[formal] {name}: {label}: {result} {depth}{trace}")
         if result != "PASS":
             ok = False
+        if result == "FAIL" and row.get("trace"):
+            failed.append(label)
     print(f"[formal] {name}: job {status}")
-    return ok
+
+    # A listed job fails the target only if it errs, stays undecided or times out
+    if name in known:
+        if ok:
+            print(f"[formal] {name}: passes but is listed as a known failure")
+        elif status == "FAIL" and failed:
+            print(f"[formal] {name}: known failure, counterexample for {', '.join(failed)} ({known[name]}),"
+                  " so the job's other properties are not proved")
+            return "known"
+    return "pass" if ok else "fail"
 
 
 def main():
-    results = [report(pathlib.Path(arg)) for arg in sys.argv[1:]]
-    if not results or not all(results):
+    known = read_known(pathlib.Path(sys.argv[1]))
+    results = [report(pathlib.Path(arg), known) for arg in sys.argv[2:]]
+    passed = results.count("pass")
+    known_failed = results.count("known")
+    failed = len(results) - passed - known_failed
+    print(f"[formal] {passed} jobs pass, {known_failed} known failures, {failed} failed")
+    if not results or failed:
         print("[formal] FAIL")
         return 1
-    print(f"[formal] all {len(results)} jobs pass")
     return 0
 
 
