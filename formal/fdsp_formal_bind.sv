@@ -70,6 +70,18 @@ bind fdsp_d_unit fdsp_latency_checker #(
     .res_reg(wp_d.res.reg_num)
 );
 
+bind fdsp_d_unit fdsp_commit_checker u_commit_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .stall(issue.stall),
+    .kill(issue.e1_kill),
+    .e1_valid(issue.e1_pkt.valid),
+    .uop_valid(issue.e1_pkt.uop[SLOT].valid),
+    .pred(issue.e1_pred[SLOT]),
+    .mem(issue.e1_pkt.uop[SLOT].pd.mem),
+    .access_valid(lsq.valid)
+);
+
 bind fdsp_lsq fdsp_latency_checker #(
     .LATENCY(fdsp_pkg::LAT_LOAD)
 ) u_latency_checker (
@@ -95,4 +107,62 @@ bind fdsp_lsq fdsp_access_checker u_access_checker (
     .gnt(mem.gnt),
     .we(mem.we),
     .addr(mem.addr)
+);
+
+bind fdsp_pipe_ctrl fdsp_entry_checker u_entry_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .stall(issue.stall),
+    .kill(issue.e1_kill),
+    .e1_pkt(issue.e1_pkt),
+    .br_valid({ctl_s2.br_valid, ctl_s1.br_valid}),
+    .br_kind({ctl_s2.br_kind, ctl_s1.br_kind}),
+    .tgt_due(dpctl.tgt_due),
+    .flush(dpctl.flush),
+    .redirect(dpctl.redirect),
+    .redirect_addr(dpctl.redirect_addr),
+    .irq_state(ctl_view[fdsp_pkg::CR_IRQS]),
+    .nmi_state(ctl_view[fdsp_pkg::CR_NRQS])
+);
+
+bind fdsp_pipe_ctrl fdsp_stall_checker u_stall_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .stall(issue.stall),
+    .e1_pkt(issue.e1_pkt),
+    .tgt_due(dpctl.tgt_due)
+);
+
+bind fdsp_pipe_ctrl fdsp_control_checker u_control_checker_s1 (
+    .clk(clk),
+    .rst_n(rst_n),
+    .stall(issue.stall),
+    .kill(issue.e1_kill),
+    .redirect(dpctl.redirect),
+    .redirect_addr(dpctl.redirect_addr),
+    .e1_addr(issue.e1_pkt.addr),
+    .rd_num(ctl_s1.rd_num),
+    .rd_data(ctl_s1.rd_data)
+);
+
+bind fdsp_pipe_ctrl fdsp_control_checker u_control_checker_s2 (
+    .clk(clk),
+    .rst_n(rst_n),
+    .stall(issue.stall),
+    .kill(issue.e1_kill),
+    .redirect(dpctl.redirect),
+    .redirect_addr(dpctl.redirect_addr),
+    .e1_addr(issue.e1_pkt.addr),
+    .rd_num(ctl_s2.rd_num),
+    .rd_data(ctl_s2.rd_data)
+);
+
+bind fdsp_pipe_ctrl fdsp_collision_checkers u_collision_checkers (
+    .clk(clk),
+    .rst_n(rst_n),
+    .stall(issue.stall),
+    .kill(issue.e1_kill),
+    .dc_pkt(issue.dc_pkt),
+    .e1_pkt(issue.e1_pkt),
+    .e1_pred(issue.e1_pred)
 );

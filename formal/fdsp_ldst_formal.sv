@@ -124,6 +124,18 @@ module fdsp_ldst_formal
       .res_reg(wp_ld.res.reg_num)
   );
 
+  fdsp_commit_checker u_commit (
+      .clk(clk),
+      .rst_n(rst_n),
+      .stall(stall),
+      .kill(e1_kill),
+      .e1_valid(e1_pkt.valid),
+      .uop_valid(e1_pkt.uop[SLOT].valid),
+      .pred(e1_pred[SLOT]),
+      .mem(e1_pkt.uop[SLOT].pd.mem),
+      .access_valid(lsq.valid)
+  );
+
   fdsp_access_checker u_access (
       .clk(clk),
       .rst_n(rst_n),

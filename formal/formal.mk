@@ -1,10 +1,12 @@
 # Formal proofs
 
-FORMAL_JOBS := dispatch $(foreach unit,ls_unit l_unit fp_unit m_unit ldst,$(unit).a $(unit).b)
-FORMAL_TIMEOUT ?= 1200
+FORMAL_JOBS := dispatch $(foreach unit,ls_unit l_unit fp_unit m_unit ldst,$(unit).a $(unit).b) \
+  pipe_ctrl.entry pipe_ctrl.stall pipe_ctrl.registers pipe_ctrl.internal_error pipe_ctrl.collision
+FORMAL_TIMEOUT ?= 900
 FORMAL_SIM_LIST := formal/fdsp_formal_sim.f
 FORMAL_SIM_TESTS := top_random_legal_s1 top_random_legal_s2 top_dport_order_s1 \
-  top_branch_full_slots_s1 top_loop_kernel top_consecutive_branches
+  top_branch_full_slots_s1 top_loop_kernel top_consecutive_branches top_random_illegal_s1 \
+  top_m_acc_collision top_irq_random_s1 top_irq_return_conflict top_irq_nesting top_irq_exc_handler
 FORMAL_DIR := $(BUILD)/formal
 
 .PHONY: formal
