@@ -47,6 +47,10 @@ package fdsp_ref_pkg;
   localparam int HW_GIE_RESTORE = 100;
   localparam int HW_NMIE_SET = 101;
 
+  // Flags of LMR.SATF and FPCR are queued with the cycle their result lands and are
+  // ORed into the register this many issue cycles later
+  localparam int FLAG_LAG = 1;
+
   localparam int WIDTH_32 = 0;
   localparam int WIDTH_64 = 1;
   localparam int WIDTH_128 = 2;
@@ -419,7 +423,18 @@ package fdsp_ref_pkg;
       bit undef;
       slots.delete();
       hdr = prog.read32(fp + 28);
-      if (hdr[31:28] == 4'b1110) begin
+
+      // A header that marks no compact word gives eight undefined slots
+      if (hdr[31:28] == 4'b1110 && hdr[27:21] == 7'd0) begin
+        for (int i = 0; i < 8; i++) begin
+          s.addr  = fp + 4 * i;
+          s.size  = 4;
+          s.instr = prog.read32(fp + 4 * i);
+          s.undef = 1;
+          s.pbit  = 1;
+          slots.push_back(s);
+        end
+      end else if (hdr[31:28] == 4'b1110) begin
         for (int i = 0; i < 7; i++) begin
           w = prog.read32(fp + 4 * i);
           if (hdr[21+i]) begin
@@ -595,7 +610,8 @@ package fdsp_ref_pkg;
       // Hardware updates win over MVC and OR into sticky bits
       keep_ctl.delete();
       foreach (pending_hw[i]) begin
-        if (pending_hw[i].land == cycle) begin
+        if (pending_hw[i].land + (pending_hw[i].num inside {CTL_LMR, CTL_FPCR} ? FLAG_LAG : 0) ==
+            cycle) begin
           if (pending_hw[i].num == CTL_LMR) lmr |= pending_hw[i].value;
           else if (pending_hw[i].num == CTL_FPCR) fpcr |= pending_hw[i].value;
           else if (pending_hw[i].num == HW_GIE_RESTORE) csr[0] = pending_hw[i].value[0];
