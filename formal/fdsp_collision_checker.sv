@@ -9,6 +9,8 @@ module fdsp_collision_checker
     input logic kill,
     input packet_t dc_pkt,
     input packet_t e1_pkt,
+    input dec_t [PACKET_UNITS-1:0] dc_dec,
+    input dec_t [PACKET_UNITS-1:0] e1_dec,
     input logic [PACKET_UNITS-1:0] e1_pred,
     input logic watch_side,
     input logic [4:0] watch_num
@@ -53,8 +55,8 @@ module fdsp_collision_checker
       wr_spec_t dc_spec;
       int unsigned s;
       s = a / 2;
-      e1_spec = a[0] ? e1_pkt.uop[s].pd.wr_base : e1_pkt.uop[s].pd.wr;
-      dc_spec = a[0] ? dc_pkt.uop[s].pd.wr_base : dc_pkt.uop[s].pd.wr;
+      e1_spec = a[0] ? e1_dec[s].wr_base : e1_dec[s].wr;
+      dc_spec = a[0] ? dc_dec[s].wr_base : dc_dec[s].wr;
       e1_hits[a] = e1_pkt.valid && e1_pkt.uop[s].valid && e1_pred[s] &&
           covers(e1_spec, s >= PACKET_UNITS / 2, watch_side, watch_num);
       dc_hits[a] = dc_pkt.valid && dc_pkt.uop[s].valid &&
@@ -124,12 +126,12 @@ module fdsp_collision_checker
 
   // Two taken branches, or two MVC writes of one control register, in one packet
   assign two_branches = e1_pkt.valid && e1_pkt.uop[SLOT_S1].valid && e1_pkt.uop[SLOT_S2].valid &&
-      e1_pred[SLOT_S1] && e1_pred[SLOT_S2] && e1_pkt.uop[SLOT_S1].pd.branch != BRK_NONE &&
-      e1_pkt.uop[SLOT_S2].pd.branch != BRK_NONE;
+      e1_pred[SLOT_S1] && e1_pred[SLOT_S2] && e1_dec[SLOT_S1].branch != BRK_NONE &&
+      e1_dec[SLOT_S2].branch != BRK_NONE;
   assign two_control_writes = e1_pkt.valid && e1_pkt.uop[SLOT_S1].valid &&
       e1_pkt.uop[SLOT_S2].valid && e1_pred[SLOT_S1] && e1_pred[SLOT_S2] &&
-      e1_pkt.uop[SLOT_S1].pd.mvc_to && e1_pkt.uop[SLOT_S2].pd.mvc_to &&
-      e1_pkt.uop[SLOT_S1].pd.ctl_num == e1_pkt.uop[SLOT_S2].pd.ctl_num;
+      e1_dec[SLOT_S1].mvc_to && e1_dec[SLOT_S2].mvc_to &&
+      e1_dec[SLOT_S1].ctl_num == e1_dec[SLOT_S2].ctl_num;
 
 `ifdef FORMAL
   double_landing_flagged :

@@ -9,6 +9,8 @@ module fdsp_collision_checkers
     input logic kill,
     input packet_t dc_pkt,
     input packet_t e1_pkt,
+    input dec_t [PACKET_UNITS-1:0] dc_dec,
+    input dec_t [PACKET_UNITS-1:0] e1_dec,
     input logic [PACKET_UNITS-1:0] e1_pred
 );
 
@@ -20,6 +22,8 @@ module fdsp_collision_checkers
         .kill(kill),
         .dc_pkt(dc_pkt),
         .e1_pkt(e1_pkt),
+        .dc_dec(dc_dec),
+        .e1_dec(e1_dec),
         .e1_pred(e1_pred),
         .watch_side(r[5]),
         .watch_num(r[4:0])

@@ -78,7 +78,7 @@ bind fdsp_d_unit fdsp_commit_checker u_commit_checker (
     .e1_valid(issue.e1_pkt.valid),
     .uop_valid(issue.e1_pkt.uop[SLOT].valid),
     .pred(issue.e1_pred[SLOT]),
-    .mem(issue.e1_pkt.uop[SLOT].pd.mem),
+    .mem(issue.e1_dec[SLOT].mem),
     .access_valid(lsq.valid)
 );
 
@@ -164,5 +164,7 @@ bind fdsp_pipe_ctrl fdsp_collision_checkers u_collision_checkers (
     .kill(issue.e1_kill),
     .dc_pkt(issue.dc_pkt),
     .e1_pkt(issue.e1_pkt),
+    .dc_dec(issue.dc_dec),
+    .e1_dec(issue.e1_dec),
     .e1_pred(issue.e1_pred)
 );

@@ -6,6 +6,7 @@ module fdsp_formal_s_port
     parameter slot_e SLOT = SLOT_S1
 ) (
     input packet_t e1_pkt,
+    input dec_t e1_dec,
     input logic [PACKET_UNITS-1:0] e1_pred,
     input logic [31:0] br_target,
     input logic [31:0] mvc_data,
@@ -17,13 +18,13 @@ module fdsp_formal_s_port
   branch_e branch;
 
   assign active = e1_pkt.valid && e1_pkt.uop[SLOT].valid && e1_pred[SLOT];
-  assign branch = e1_pkt.uop[SLOT].pd.branch;
+  assign branch = e1_dec.branch;
 
   assign ctl.br_valid = active && branch != BRK_NONE;
   assign ctl.br_kind = (branch == BRK_IRP) ? BR_IRP : (branch == BRK_NRP) ? BR_NRP : BR_NORMAL;
   assign ctl.br_target = br_target;
-  assign ctl.mvc_valid = active && e1_pkt.uop[SLOT].pd.mvc_to;
-  assign ctl.mvc_num = e1_pkt.uop[SLOT].pd.ctl_num;
+  assign ctl.mvc_valid = active && e1_dec.mvc_to;
+  assign ctl.mvc_num = e1_dec.ctl_num;
   assign ctl.mvc_data = mvc_data;
   assign ctl.rd_num = rd_num;
 

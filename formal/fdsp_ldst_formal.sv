@@ -165,7 +165,7 @@ module fdsp_ldst_formal
       .e1_valid(e1_pkt.valid),
       .uop_valid(e1_pkt.uop[SLOT].valid),
       .pred(e1_pred[SLOT]),
-      .mem(e1_pkt.uop[SLOT].pd.mem),
+      .mem(e1_dec[SLOT].mem),
       .access_valid(lsq.valid)
   );
 

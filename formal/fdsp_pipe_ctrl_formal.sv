@@ -17,6 +17,7 @@ module fdsp_pipe_ctrl_formal
     input logic rst_n,
     input logic [31:9] boot_addr,
     input packet_t dc_free,
+    input dec_t [PACKET_UNITS-1:0] dc_dec_free,
     input logic [PACKET_UNITS-1:0] e1_pred,
     input logic starved,
     input logic built,
@@ -43,6 +44,8 @@ module fdsp_pipe_ctrl_formal
   logic [XLEN-1:0] amr;
   logic [FPCR_RM_W-1:0] fpcr_rm;
   packet_t dc_pkt;
+  dec_t [PACKET_UNITS-1:0] dc_dec;
+  dec_t [PACKET_UNITS-1:0] e1_dec;
   logic decoded;
   logic started;
   logic reset_q;
@@ -51,17 +54,30 @@ module fdsp_pipe_ctrl_formal
   logic watch_side_q;
   logic [4:0] watch_num_q;
 
-  // Build DC packets from the chosen units and low register numbers
+  // Build DC packets and their decode from the chosen units and low register numbers
   always_comb begin
     dc_pkt = dc_free;
+    dc_dec = dc_dec_free;
     for (int s = 0; s < PACKET_UNITS; s++) begin
       if (!UNITS[s]) dc_pkt.uop[s] = '0;
-      dc_pkt.uop[s].pd.wr.reg_num[4:REG_BITS] = '0;
-      dc_pkt.uop[s].pd.wr_base.reg_num[4:REG_BITS] = '0;
+      if (!dc_pkt.uop[s].valid) dc_dec[s] = '0;
+      dc_dec[s].wr.reg_num[4:REG_BITS] = '0;
+      dc_dec[s].wr_base.reg_num[4:REG_BITS] = '0;
+    end
+  end
+
+  // Move the decode into E1 beside the packet
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      e1_dec <= '0;
+    end else if (!issue.stall) begin
+      e1_dec <= issue.e1_kill ? '0 : dc_dec;
     end
   end
 
   assign issue.dc_pkt = dc_pkt;
+  assign issue.dc_dec = dc_dec;
+  assign issue.e1_dec = e1_dec;
   assign issue.e1_pred = e1_pred;
   assign dpctl.starved = starved;
   assign dpctl.built = built;
@@ -71,6 +87,7 @@ module fdsp_pipe_ctrl_formal
       .SLOT(SLOT_S1)
   ) u_s1_port (
       .e1_pkt(issue.e1_pkt),
+      .e1_dec(e1_dec[SLOT_S1]),
       .e1_pred(e1_pred),
       .br_target(br_target[0]),
       .mvc_data(mvc_data[0]),
@@ -82,6 +99,7 @@ module fdsp_pipe_ctrl_formal
       .SLOT(SLOT_S2)
   ) u_s2_port (
       .e1_pkt(issue.e1_pkt),
+      .e1_dec(e1_dec[SLOT_S2]),
       .e1_pred(e1_pred),
       .br_target(br_target[1]),
       .mvc_data(mvc_data[1]),
@@ -119,13 +137,12 @@ module fdsp_pipe_ctrl_formal
   always_comb begin
     decoded = 1'b1;
     for (int s = 0; s < PACKET_UNITS; s++) begin
-      if (dc_pkt.uop[s].pd.wr.en && (dc_pkt.uop[s].pd.wr.width == 2'd3 ||
-          dc_pkt.uop[s].pd.wr.lat == '0 || dc_pkt.uop[s].pd.wr.lat > 3'(TRACK_DEPTH))) begin
+      if (dc_dec[s].wr.en && (dc_dec[s].wr.width == 2'd3 || dc_dec[s].wr.lat == '0 ||
+          dc_dec[s].wr.lat > 3'(TRACK_DEPTH))) begin
         decoded = 1'b0;
       end
-      if (dc_pkt.uop[s].pd.wr_base.en && (dc_pkt.uop[s].pd.wr_base.width == 2'd3 ||
-          dc_pkt.uop[s].pd.wr_base.lat == '0 ||
-          dc_pkt.uop[s].pd.wr_base.lat > 3'(TRACK_DEPTH))) begin
+      if (dc_dec[s].wr_base.en && (dc_dec[s].wr_base.width == 2'd3 || dc_dec[s].wr_base.lat == '0 ||
+          dc_dec[s].wr_base.lat > 3'(TRACK_DEPTH))) begin
         decoded = 1'b0;
       end
     end
@@ -213,6 +230,8 @@ module fdsp_pipe_ctrl_formal
         .kill(issue.e1_kill),
         .dc_pkt(dc_pkt),
         .e1_pkt(issue.e1_pkt),
+        .dc_dec(dc_dec),
+        .e1_dec(e1_dec),
         .e1_pred(e1_pred),
         .watch_side(watch_side),
         .watch_num(watch_num)

@@ -1,7 +1,8 @@
 # Formal proofs
 
-FORMAL_JOBS := dispatch $(foreach unit,ls_unit l_unit fp_unit m_unit ldst,$(unit).a $(unit).b) \
-  pipe_ctrl.entry pipe_ctrl.stall pipe_ctrl.registers pipe_ctrl.internal_error pipe_ctrl.collision
+# Longest jobs first
+FORMAL_JOBS := pipe_ctrl.collision pipe_ctrl.entry pipe_ctrl.registers pipe_ctrl.stall \
+  pipe_ctrl.internal_error dispatch $(foreach unit,ls_unit l_unit fp_unit m_unit ldst,$(unit).a $(unit).b)
 FORMAL_TIMEOUT ?= 900
 FORMAL_SIM_LIST := formal/fdsp_formal_sim.f
 FORMAL_SIM_TESTS := top_random_legal_s1 top_random_legal_s2 top_dport_order_s1 \
