@@ -24,6 +24,8 @@ class random_illegal_test extends fdsp_test;
   int blocks = 40;
   fdsp_rand_gen generator;
   int cause_counts[5];
+  bit header_zero = 0;
+  int header_zero_count = 0;
 
   function new(string test_name, int unsigned test_seed);
     super.new(test_name, test_seed);
@@ -56,11 +58,57 @@ class random_illegal_test extends fdsp_test;
     if (rng.chance(50)) words.push_back(rk(OPC_ADDK, U_L2, 1, 5, any_dst()));
   endfunction
 
+  // A fetch packet whose header marks no compact word. Its packet starts at its
+  // first word, or at the last word of the fetch packet before, which chains into it.
+  function void header_zero_packet();
+    bit [31:0] addr;
+    bit [31:0] base;
+    int lead;
+    while (prog.here() % 32 != (rng.chance(50) ? 0 : 28)) void'(prog.pkt(nop(1)));
+    addr = prog.here();
+    lead = int'(addr % 32 != 0);
+    if (lead) begin
+      prog.img.write32(addr, rk(OPC_ADDK, U_L2, 1, 5, any_dst()) | 32'h1);
+      prog.org(addr + 4);
+    end
+    base = prog.here();
+    for (int word = 0; word < 7; word++)
+    prog.img.write32(base + 4 * word, rng.chance(50) ? nop(1) : rk(OPC_ADDK, U_L1, 1, 5, any_dst()));
+    prog.img.write32(base + 28, header(0, rng.range(0, 16383), rng.range(0, 6), rng.range(0, 1),
+                                       rng.range(0, 1)));
+    prog.org(base + 32);
+    expect_exception(addr, 32 + 4 * lead, CAUSE_UNDEFINED);
+    cause_counts[CAUSE_UNDEFINED]++;
+    header_zero_count++;
+  endfunction
+
+  // FIRS4 and FIRS4A with x = 1 after the blocks. They draw from a generator of their
+  // own, so that the blocks stay the same program for each seed.
+  function void firs4_cross_packets();
+    fdsp_rng own = new(seed ^ 32'h0F15_4A01);
+    bit [31:0] addr;
+    for (int index = 0; index < 2; index++) begin
+      if (index == 0)
+        addr = prog.pkt(firs4(U_M1, 2 * own.range(0, 9), 2 * own.range(0, 9), 4 * own.range(0, 4),
+                              1'b1));
+      else
+        addr = prog.pkt(firs4a(U_M2, 2 * own.range(0, 9), 2 * own.range(0, 9), 4 * own.range(0, 4),
+                               1'b1));
+      expect_exception(addr, 4, CAUSE_UNDEFINED);
+      cause_counts[CAUSE_UNDEFINED]++;
+      void'(prog.pkt(nop(5)));
+    end
+  endfunction
+
   // Build one illegal packet of the given cause; returns its address
   function void illegal_packet(int cause);
     word_t words[$];
     bit [31:0] addr;
     int dst = any_dst();
+    if (cause == CAUSE_UNDEFINED && header_zero && rng.chance(60)) begin
+      header_zero_packet();
+      return;
+    end
     case (cause)
       CAUSE_UNDEFINED: undefined_packet(words);
       CAUSE_UNIT: begin
@@ -126,9 +174,11 @@ class random_illegal_test extends fdsp_test;
       illegal_packet(block % 5);
       void'(prog.pkt(nop(5)));
     end
+    firs4_cross_packets();
     $display(
-        "[%s] illegal packets by cause: undefined %0d, unit %0d, cross %0d, collision %0d, return %0d",
-        name, cause_counts[0], cause_counts[1], cause_counts[2], cause_counts[3], cause_counts[4]);
+        "[%s] illegal packets by cause: undefined %0d (%0d headers without compact words), unit %0d, cross %0d, collision %0d, return %0d",
+        name, cause_counts[0], header_zero_count, cause_counts[1], cause_counts[2], cause_counts[3],
+        cause_counts[4]);
     epilogue();
   endfunction
 
