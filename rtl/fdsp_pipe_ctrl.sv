@@ -628,10 +628,12 @@ module fdsp_pipe_ctrl
       // Flags set by edges in any cycle
       ifr_q <= (ifr_q & ~int_clear) | int_set;
       nmi_flag_q <= (nmi_flag_q && !nmi_clear) || nmi_edge;
-      efr_ierr_q <= (mvc_write_en[CR_EFR] ? mvc_value[CR_EFR][EFR_IERR] : efr_ierr_q) ||
-          (|rf_internal_error);
 
       if (!stall) begin
+        // Register-file collision flag
+        efr_ierr_q <= (mvc_write_en[CR_EFR] ? mvc_value[CR_EFR][EFR_IERR] : efr_ierr_q) ||
+            (|rf_internal_error);
+
         // Plain MVC writes
         if (mvc_write_en[CR_IER]) ier_q <= mvc_value[CR_IER][INT_LAST:INT_FIRST];
         if (mvc_write_en[CR_VTB]) vtb_q <= mvc_value[CR_VTB][31:9];
