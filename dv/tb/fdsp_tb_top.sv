@@ -143,7 +143,9 @@ module fdsp_tb_top;
       stall_cycles <= 0;
     end else begin
       cycle <= cycle + 1;
+`ifndef FDSP_NETLIST
       if (u_dut.issue.stall === 1'b1) stall_cycles <= stall_cycles + 1;
+`endif
     end
   end
 
@@ -184,6 +186,7 @@ module fdsp_tb_top;
     join_none
   endtask
 
+`ifndef FDSP_NETLIST
   always @(posedge clk) begin
     irq_clock++;
     if (rst_n && irq_test != null && u_dut.issue.stall === 1'b0 &&
@@ -207,6 +210,30 @@ module fdsp_tb_top;
       end
     end
   end
+`endif
+
+`ifdef FDSP_NETLIST
+  // Check that control outputs are known once reset has been released
+  // A netlist has no internal names to watch, so the monitor is not bound and the stall count stays 0.
+  // The write enable, address and byte enables of a port are checked only while its request is high,
+  // because they come from registers without reset and the interface reads them only with a request.
+  bit released = 1'b0;
+  int unknown_outputs = 0;
+  always @(posedge clk) begin
+    if (rst_n === 1'b1) released = 1'b1;
+    if (released && rst_n === 1'b1) begin
+      if ($isunknown({pf_req_valid, pf_rsp_ready, da_req, db_req}) ||
+          (pf_req_valid === 1'b1 && $isunknown(pf_req_addr)) ||
+          (da_req === 1'b1 && $isunknown({da_we, da_addr, da_be})) ||
+          (db_req === 1'b1 && $isunknown({db_we, db_addr, db_be}))) begin
+        unknown_outputs++;
+        if (unknown_outputs <= 10)
+          $error("%s: unknown control output at cycle %0d: pf_req_valid %b pf_rsp_ready %b da_req %b da_we %b db_req %b db_we %b",
+                 test_name, cycle, pf_req_valid, pf_rsp_ready, da_req, da_we, db_req, db_we);
+      end
+    end
+  end
+`endif
 
   fdsp_test test;
   string test_name;
@@ -365,7 +392,16 @@ module fdsp_tb_top;
     errors += test.measure(mark_cycles, mark_stalls);
     errors += u_l1p.errors + u_l1d.errors;
     if (done) errors += check_memory();
+`ifdef FDSP_NETLIST
+    $display("[%s] netlist run: %0d cycles with an unknown control output", test_name, unknown_outputs);
+    if (!released) begin
+      $error("%s: reset was never released", test_name);
+      errors++;
+    end
+    errors += unknown_outputs;
+`else
     errors += fdsp_check::report();
+`endif
     if (errors == 0) $display("PASS %s seed %0d", test_name, seed);
     else $display("FAIL %s seed %0d: %0d errors", test_name, seed, errors);
     $finish;
