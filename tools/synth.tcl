@@ -37,6 +37,9 @@ read_lef -tech [lindex $lefs 0]
 foreach lef [lrange $lefs 1 end] {
   read_lef -library $lef
 }
+# Group the cells by module, still optimised across the borders, so that a flat netlist can name
+# each cell by the instance it came from
+set_keep_hierarchy -all -across
 read_rtl -top $setting(top) $sources
 
 # Keep every register in its own polarity so that the netlist can be proved equal to the RTL
@@ -45,12 +48,15 @@ set_reset_inputs rst_n
 read_sdc $setting(sdc)
 
 # Build and write the netlist
+set options {}
 if {[info exists setting(effort)]} {
-  synthesize -effort $setting(effort)
-} else {
-  synthesize
+  lappend options -effort $setting(effort)
 }
-write_netlist $setting(netlist)
+if {[info exists setting(stages)]} {
+  lappend options -stages $setting(stages)
+}
+synthesize {*}$options
+write_netlist -flat -paths $setting(netlist)
 
 # Report the whole design
 puts "== results"

@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 # Synthesis report summary
 
+import gzip
 import os
 import re
 import sys
@@ -18,6 +19,10 @@ RESULT_RE = {
 ENDPOINT_RE = re.compile(r"^Endpoint (\S+), slack (-?[\d.]+)$")
 STARTPOINT_RE = re.compile(r"^Startpoint (\S+), ")
 GROUP_RE = re.compile(r"^\s*\{(\w+) ")
+INSTANCE_RE = re.compile(r"^\s+(\w+)\s+\\?(\S+)\s+\($")
+LIB_CELL_RE = re.compile(r"^\s*cell\s*\(\s*\"?(\w+)\"?\s*\)", re.M)
+FLOP_RE = re.compile(r"^\s*ff\s*\(", re.M)
+FRONT_END = ("u_fetch", "u_expand", "u_dispatch")
 
 
 def fail(problems, text):
@@ -27,6 +32,34 @@ def fail(problems, text):
 
 def plain(pin):
     return re.sub(r"\$_\w+?_(?=/)", "", pin)
+
+
+def flop_cells(lib_paths):
+    flops = set()
+    for path in lib_paths:
+        opener = gzip.open if path.endswith(".gz") else open
+        with opener(path, "rt") as lib:
+            text = lib.read()
+        starts = [(match.start(), match.group(1)) for match in LIB_CELL_RE.finditer(text)]
+        for index, (start, name) in enumerate(starts):
+            end = starts[index + 1][0] if index + 1 < len(starts) else len(text)
+            if FLOP_RE.search(text, start, end):
+                flops.add(name)
+    return flops
+
+
+def count_by_instance(netlist_path, flops):
+    counts = {}
+    with open(netlist_path) as netlist:
+        for line in netlist:
+            match = INSTANCE_RE.match(line)
+            if not match:
+                continue
+            cell, name = match.groups()
+            unit = name.split(".", 1)[0] if "." in name else ""
+            cells, registers = counts.get(unit, (0, 0))
+            counts[unit] = (cells + 1, registers + (cell in flops))
+    return counts
 
 
 def split_sections(lines):
@@ -42,7 +75,8 @@ def split_sections(lines):
 
 
 def main():
-    log_path, groups_path, out_dir = sys.argv[1:4]
+    log_path, groups_path, out_dir, netlist_path = sys.argv[1:5]
+    lib_paths = sys.argv[5:]
     with open(log_path) as log:
         lines = [line.rstrip("\n") for line in log]
     with open(groups_path) as groups_file:
@@ -79,6 +113,19 @@ def main():
     if "end" not in sections:
         fail(problems, "the log ends before the last report")
 
+    # Count the cells and flops of the front end by instance name
+    flops = flop_cells(lib_paths)
+    if not flops:
+        fail(problems, "the Liberty files name no flip-flop")
+    counts = count_by_instance(netlist_path, flops)
+    total_cells = sum(cells for cells, _ in counts.values())
+    total_flops = sum(registers for _, registers in counts.values())
+    if "cells" in results and total_cells != int(results["cells"]):
+        fail(problems, f"the netlist holds {total_cells} cells and the results count {int(results['cells'])}")
+    for unit in FRONT_END:
+        if unit not in counts:
+            fail(problems, f"no cell of the netlist is named under {unit}")
+
     # Read each path group and keep its report
     os.makedirs(os.path.join(out_dir, "groups"), exist_ok=True)
     rows = []
@@ -113,6 +160,16 @@ def main():
         summary.append(f"layout estimate: worst slack {estimate_slack:.1f} ps")
     summary.append("hold is not timed in synthesis")
     summary.append("")
+    summary.append(f"{'instance':<14} {'cells':>8} {'flops':>8}")
+    for unit in FRONT_END:
+        cells, registers = counts.get(unit, (0, 0))
+        summary.append(f"{unit:<14} {cells:>8} {registers:>8}")
+    front_cells = sum(counts.get(unit, (0, 0))[0] for unit in FRONT_END)
+    front_flops = sum(counts.get(unit, (0, 0))[1] for unit in FRONT_END)
+    summary.append(f"{'front end':<14} {front_cells:>8} {front_flops:>8}")
+    summary.append(f"{'cluster':<14} {total_cells:>8} {total_flops:>8}")
+    summary.append("")
+    summary.append("slack of each path group before repair")
     summary.append(f"{'group':<14} {'slack ps':>9}  start -> end")
     for name, slack, start, end in rows:
         summary.append(f"{name:<14} {slack:>9.1f}  {start} -> {end}")
