@@ -24,7 +24,7 @@ PASS_RE := ^PASS
 include tools/tools.mk
 include dv/tests.mk
 
-.PHONY: all lint elab synth test mutants clean FORCE
+.PHONY: all lint elab synth pnr test mutants clean FORCE
 .DELETE_ON_ERROR:
 .SECONDEXPANSION:
 
@@ -75,6 +75,62 @@ synth:
 	@mkdir -p $(BUILD)/synth
 	@echo "synth: $(TOP) at the slow corner with the clock of $(SDC), reports in $(BUILD)/synth"
 	@$(call SYNTH,$(TOP),$(RTL_LIST),$(SDC),$(TIMING_GROUPS),$(SLOW_LIBS),$(SYNTH_LEFS),$(DONT_USE),$(BUILD)/synth)
+
+# Layout of the synthesized netlist with the stock flow, outside CI
+PNR_DIR := $(BUILD)/pnr
+PNR_CONFIG := pnr/config.mk
+PNR_RESULTS := $(PNR_DIR)/results/asap7/$(TOP)/base
+NUM_CORES ?= 4
+SYNTH_NETLIST := $(BUILD)/synth/$(TOP).v
+PNR_TEST_SEED := 1
+PNR_TEST_ARGS := +TEST=loop_kernel +seed=$(PNR_TEST_SEED)
+RTL_FILES := $(addprefix rtl/,$(shell grep -v -E '^\s*(-|//|\#|$$)' $(RTL_LIST)))
+
+pnr:
+	@[ -f $(SYNTH_NETLIST) ] && [ -d $(BUILD)/synth/stages ] || { echo "pnr: no netlist with stages in $(BUILD)/synth, run make synth"; exit 1; }
+	@for file in $(RTL_FILES) $(SDC); do \
+	  [ $$file -ot $(SYNTH_NETLIST) ] || { echo "pnr: $$file is newer than $(SYNTH_NETLIST), run make synth"; exit 1; }; \
+	done
+	@mkdir -p $(PNR_RESULTS)
+	@if ! cmp -s $(SYNTH_NETLIST) $(PNR_RESULTS)/1_2_yosys.v || ! cmp -s $(SDC) $(PNR_RESULTS)/1_2_yosys.sdc; then \
+	  echo "pnr: new netlist, starting the layout from the floorplan"; \
+	  rm -rf $(PNR_DIR) && mkdir -p $(PNR_RESULTS) && \
+	  cp -p $(SYNTH_NETLIST) $(PNR_RESULTS)/1_2_yosys.v && cp -p $(SDC) $(PNR_RESULTS)/1_2_yosys.sdc; \
+	fi
+	@echo "pnr: layout of $(TOP) on $(NUM_CORES) cores, log in $(PNR_DIR)/flow.log"
+	@$(call PNR_FLOW,$(PNR_DIR),$(PNR_CONFIG),$(NUM_CORES),$(PNR_DIR)/flow.log) || \
+	  { tail -n 30 $(PNR_DIR)/flow.log; echo "pnr: the flow stopped, see $(PNR_DIR)/flow.log"; exit 1; }
+	@status=0; \
+	echo "pnr: reading the layout reports"; \
+	python3 pnr/pnr_report.py $(PNR_DIR) $(TOP) | tee $(PNR_DIR)/summary.txt; \
+	[ $${PIPESTATUS[0]} = 0 ] || status=1; \
+	echo "pnr: proving the routed netlist equal to the RTL"; \
+	mkdir -p $(PNR_DIR)/equiv; \
+	( $(call EQUIV_NETLIST,$(TOP),$(RTL_LIST),$(PNR_RESULTS)/6_final.v,$(SLOW_LIBS),$(BUILD)/synth/stages,$(PNR_DIR)/equiv,$(NUM_CORES)) ) \
+	  | tee -a $(PNR_DIR)/summary.txt; \
+	[ $${PIPESTATUS[0]} = 0 ] || status=1; \
+	echo "pnr: loop_kernel on the routed netlist from X"; \
+	$(MAKE) --no-print-directory $(PNR_DIR)/sim/result; \
+	echo "pnr: loop_kernel on the routed netlist: $$(cat $(PNR_DIR)/sim/result)" | tee -a $(PNR_DIR)/summary.txt; \
+	[ "$$(cat $(PNR_DIR)/sim/result)" = pass ] || status=1; \
+	if [ $$status = 0 ]; then echo "pnr: passed"; else echo "pnr: FAILED, see $(PNR_DIR)/summary.txt"; fi; \
+	exit $$status
+
+# Gate-level run of the integer loop, with the routed netlist in place of the RTL file list
+$(PNR_DIR)/sim/netlist.f: dv/tb/fdsp_tb.f FORCE
+	@mkdir -p $(@D)
+	@{ echo "+define+FDSP_NETLIST"; \
+	  for model in $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v; do \
+	    echo "-v $$model"; done; \
+	  echo "$(abspath $(PNR_RESULTS))/6_final.v"; \
+	  sed -E -e '/fdsp_cluster\.f|fdsp_checkers\.f|fdsp_monitor(_bind)?\.sv/d' \
+	    -e 's#^\+incdir\+#+incdir+$(CURDIR)/dv/tb/#' -e '/^[^+-]/s#^#$(CURDIR)/dv/tb/#' $<; \
+	} > $@
+
+$(PNR_DIR)/sim/result: $(PNR_DIR)/sim/netlist.f FORCE
+	@(cd $(@D) && timeout -k 10 3600 $(call SIM_NETLIST_RUN,$(abspath $<),fdsp_tb_top,$(PNR_TEST_SEED),$(PNR_TEST_ARGS))) \
+	  > $(@D)/sim.log 2>&1; echo $$? > $(@D)/sim.rc
+	@$(call judge,$(@D)/sim,$(SIM_ERROR_RE)) > $@
 
 # Test settings
 test_seed = $(or $(SEED_$(1)),1)
