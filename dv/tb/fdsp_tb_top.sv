@@ -212,6 +212,11 @@ module fdsp_tb_top;
   end
 `endif
 
+  fdsp_test test;
+  string test_name;
+  int unsigned seed;
+  int errors;
+
 `ifdef FDSP_NETLIST
   // Check that control outputs are known once reset has been released
   // A netlist has no internal names to watch, so the monitor is not bound and the stall count stays 0.
@@ -234,11 +239,6 @@ module fdsp_tb_top;
     end
   end
 `endif
-
-  fdsp_test test;
-  string test_name;
-  int unsigned seed;
-  int errors;
 
   // Hold reset for some cycles
   task automatic apply_reset(input int cycles);
