@@ -43,9 +43,37 @@ package fdsp_ref_pkg;
   localparam int KIND_IRP = 1;
   localparam int KIND_NRP = 2;
 
+  // Events for the cover points, one bit each. Interrupt events come as a pair,
+  // maskable first and NMI at the next index.
+  localparam int EV_SLOT_FIRST = 0;  // delay slots 1 to 5, pairs 0 to 9
+  localparam int EV_NOP = 10;  // held by a multi-cycle NOP
+  localparam int EV_RETURN = 12;  // held by a return in flight
+  localparam int EV_STALL = 14;  // stall cycles before the boundary
+  localparam int EV_TARGET = 16;  // at a return's target packet
+  localparam int EV_ILLEGAL = 18;  // at an illegal packet
+  localparam int EV_NESTED = 20;
+  localparam int EV_EXC_BNRP_SLOT = 21;
+  localparam int EV_EXC_IN_NMI = 22;
+  localparam int EV_NMI_AFTER_EXC = 23;
+  localparam int EV_CONFLICT_BNRP = 24;
+  localparam int EV_CONFLICT_BIRP = 25;
+  localparam int EV_RESET_STORES = 26;
+  localparam int EV_RESET_LOADS = 27;
+  localparam int EV_M_FIRST = 28;  // .M groups, 28 to 35
+  localparam int EV_M_ACCUMULATE = 36;
+  localparam int EV_FP_ADD = 37;
+  localparam int EV_FP_INTSP = 38;
+  localparam int EV_FP_SPINT = 39;
+  localparam int EV_VECTOR_FIRST = 40;  // NMI, then INT4 to INT15
+  localparam int EV_COUNT = 53;
+
   // Hardware updates of CSR held in the control queue
   localparam int HW_GIE_RESTORE = 100;
   localparam int HW_NMIE_SET = 101;
+
+  // Flags of LMR.SATF and FPCR are queued with the cycle their result lands and are
+  // ORed into the register this many issue cycles later
+  localparam int FLAG_LAG = 1;
 
   localparam int WIDTH_32 = 0;
   localparam int WIDTH_64 = 1;
@@ -65,6 +93,8 @@ package fdsp_ref_pkg;
     bit [31:3] addr;
     bit [7:0]  be;
     bit [63:0] data;
+    bit [63:0] old;
+    int        order;
   } store_xfer_t;
 
   // One control-register update
@@ -314,6 +344,26 @@ package fdsp_ref_pkg;
     return w;
   endfunction
 
+  // Cover event of an .M or binary32 instruction group, -1 for none
+  function automatic int group_event(decoded_t d);
+    if (d.cls == CL_FP) begin
+      if (d.op == OP_INTSP) return EV_FP_INTSP;
+      if (d.op == OP_SPINT) return EV_FP_SPINT;
+      return EV_FP_ADD;
+    end
+    if (d.cls != CL_MUL) return -1;
+    case (d.op >> 3)
+      0: return EV_M_FIRST;  // MPY4, MPYU4, MPYSU4
+      1: return EV_M_FIRST + 1;  // MPYR8, MPYUR8, MPYL8
+      2: return EV_M_FIRST + 2;  // DOTP4, DOTP4A
+      3: return EV_M_FIRST + 3;  // FIRS4, FIRS4A
+      4: return EV_M_FIRST + 4;  // CMPY2, CMPYR4, CMPYR4C
+      5: return EV_M_FIRST + 5;  // CMATMPY, CMATMPYA, CMATMPYR
+      6: return EV_M_FIRST + 6;  // MPY32L4, MPY32RH4, MPY32F2, MPY32UF2
+      default: return EV_M_FIRST + 7;  // FMPY4, FCMPY
+    endcase
+  endfunction
+
   // ---------------------------------------------------------------------------
   // The model
   // ---------------------------------------------------------------------------
@@ -335,6 +385,7 @@ package fdsp_ref_pkg;
     ctl_write_t pending_hw[$];
     branch_t queue[$];
     store_xfer_t stores[2][$];
+    int store_order;
     bit [31:0] edge_flags;
 
     // Sequencing
@@ -350,6 +401,7 @@ package fdsp_ref_pkg;
     bit [31:0] expected_addr;
     int expected_cause;
     reg_write_t landed[$];
+    bit internal_error;
 
     // Packet of this cycle
     fetch_slot_t pkt_slots[$];
@@ -363,6 +415,18 @@ package fdsp_ref_pkg;
     int packets;
     int exceptions;
     int last_cause;
+    int stores_dropped;
+
+    // Cover events since the monitor last took them, and the state behind them
+    bit [EV_COUNT-1:0] events;
+    bit [EV_COUNT-1:0] fx_events;
+    bit stalled;
+    bit held_by_nop[2];
+    bit held_by_return[2];
+    int nrp_owner;
+    int restored_owner;
+    int load_lands[$];
+    int fx_loads;
     bit trace;
     fdsp_ref_mul mul = new();
 
@@ -397,6 +461,13 @@ package fdsp_ref_pkg;
       queue.delete();
       stores[0].delete();
       stores[1].delete();
+      store_order = 0;
+      stalled = 0;
+      held_by_nop = '{0, 0};
+      held_by_return = '{0, 0};
+      nrp_owner = 0;
+      restored_owner = 0;
+      load_lands.delete();
       edge_flags = 0;
       cycle = 0;
       waiting = 1;
@@ -419,7 +490,18 @@ package fdsp_ref_pkg;
       bit undef;
       slots.delete();
       hdr = prog.read32(fp + 28);
-      if (hdr[31:28] == 4'b1110) begin
+
+      // A header that marks no compact word gives eight undefined slots
+      if (hdr[31:28] == 4'b1110 && hdr[27:21] == 7'd0) begin
+        for (int i = 0; i < 8; i++) begin
+          s.addr  = fp + 4 * i;
+          s.size  = 4;
+          s.instr = prog.read32(fp + 4 * i);
+          s.undef = 1;
+          s.pbit  = 1;
+          slots.push_back(s);
+        end
+      end else if (hdr[31:28] == 4'b1110) begin
         for (int i = 0; i < 7; i++) begin
           w = prog.read32(fp + 4 * i);
           if (hdr[21+i]) begin
@@ -581,6 +663,10 @@ package fdsp_ref_pkg;
         for (int r = 0; r < (1 << landed[i].width); r++)
         regs[landed[i].side][landed[i].reg_num+r] = landed[i].data[32*r+:32];
       end
+      internal_error = 0;
+      foreach (landed[i])
+      for (int j = i + 1; j < landed.size(); j++)
+      if (writes_overlap(landed[i], landed[j])) internal_error = 1;
 
       // Land control writes: ICR first so that ISR of the same flag wins
       foreach (pending_ctl[i])
@@ -595,7 +681,8 @@ package fdsp_ref_pkg;
       // Hardware updates win over MVC and OR into sticky bits
       keep_ctl.delete();
       foreach (pending_hw[i]) begin
-        if (pending_hw[i].land == cycle) begin
+        if (pending_hw[i].land + (pending_hw[i].num inside {CTL_LMR, CTL_FPCR} ? FLAG_LAG : 0) ==
+            cycle) begin
           if (pending_hw[i].num == CTL_LMR) lmr |= pending_hw[i].value;
           else if (pending_hw[i].num == CTL_FPCR) fpcr |= pending_hw[i].value;
           else if (pending_hw[i].num == HW_GIE_RESTORE) csr[0] = pending_hw[i].value[0];
@@ -603,6 +690,9 @@ package fdsp_ref_pkg;
         end else keep_ctl.push_back(pending_hw[i]);
       end
       pending_hw = keep_ctl;
+
+      // Two writes to one register set EFR bit 31 and raise no exception
+      if (internal_error) efr[31] = 1'b1;
       mul.begin_cycle(this);
       ifr |= edge_flags;
       edge_flags = 0;
@@ -623,12 +713,15 @@ package fdsp_ref_pkg;
         restore_queue(irqs, irqt);
         pending_hw.push_back('{cycle + 1, HW_GIE_RESTORE, {31'd0, csr[1]}});
       end else if (restore_kind == KIND_NRP) begin
+        restored_owner = nrp_owner;
+        nrp_owner = 0;
         restore_queue(nrqs, nrqt);
         pending_hw.push_back('{cycle + 1, HW_NMIE_SET, 32'd1});
       end
 
       if (nop_left > 0) begin
         expected = EXP_NOP;
+        irq_hold(held_by_nop);
         return;
       end
 
@@ -951,6 +1044,7 @@ package fdsp_ref_pkg;
           default: ;
         endcase
         add_write(cycle + 5, d.side, d.dst, (size == 8) ? WIDTH_64 : WIDTH_32, value);
+        fx_loads++;
       end
     endfunction
 
@@ -1015,6 +1109,8 @@ package fdsp_ref_pkg;
         CL_MUL: mul.issue(this, d);
         default: mem_access(d);
       endcase
+      if (group_event(d) >= 0) fx_events[group_event(d)] = 1'b1;
+      if (d.cls == CL_MUL && m_accumulates(d.op)) fx_events[EV_M_ACCUMULATE] = 1'b1;
     endfunction
 
     // Full check of the packet of this cycle; effects are left in fx_*
@@ -1031,6 +1127,8 @@ package fdsp_ref_pkg;
       fx_satf = 0;
       fx_fp_flags = 0;
       fx_nop  = 1;
+      fx_events = 0;
+      fx_loads = 0;
 
       cause   = static_cause();
       if (cause != EXC_NONE) return cause;
@@ -1088,11 +1186,26 @@ package fdsp_ref_pkg;
       foreach (fx_writes[i]) pending.push_back(fx_writes[i]);
       foreach (fx_ctl[i]) pending_ctl.push_back(fx_ctl[i]);
       foreach (fx_branches[i]) queue.push_back(fx_branches[i]);
+      // Keep the bytes each transfer replaces, so that a reset can take back a
+      // store that never reached the port
+      for (int side = 0; side < 2; side++) begin
+        for (int i = 0; i < fx_stores[side].size(); i++) begin
+          fx_stores[side][i].old = 0;
+          for (int b = 0; b < 8; b++)
+          if (fx_stores[side][i].be[b])
+            fx_stores[side][i].old[8*b+:8] = dmem.read8({fx_stores[side][i].addr, 3'(b)});
+          fx_stores[side][i].order = store_order++;
+        end
+      end
       foreach (fx_mem_addr[i]) dmem.write8(fx_mem_addr[i], fx_mem_byte[i]);
       for (int i = 0; i < fx_stores[0].size(); i++) stores[0].push_back(fx_stores[0][i]);
       for (int i = 0; i < fx_stores[1].size(); i++) stores[1].push_back(fx_stores[1][i]);
       if (fx_satf) pending_hw.push_back('{cycle + 1, CTL_LMR, 32'h2});
       mul.commit(this);
+      events |= fx_events;
+      while (load_lands.size() > 0 && load_lands[0] <= cycle) void'(load_lands.pop_front());
+      repeat (fx_loads) load_lands.push_back(cycle + 5);
+      held_by_nop = '{0, 0};
       if (fx_fp_flags != 0) pending_hw.push_back('{cycle + 4, CTL_FPCR, {24'd0, fx_fp_flags, 4'd0}});
       nop_left = fx_nop - 1;
       dp_fp = pkt_next_fp;
@@ -1128,6 +1241,19 @@ package fdsp_ref_pkg;
       nmie = csr[2];
       efr[cause] = 1'b1;
       if (!nmie) efr[30] = 1'b1;
+      if (!nmie) events[EV_NESTED] = 1'b1;
+      if (nrp_owner == 1) events[EV_EXC_IN_NMI] = 1'b1;
+      foreach (queue[i]) begin
+        if (queue[i].due > cycle && queue[i].kind == KIND_NRP) begin
+          events[EV_EXC_BNRP_SLOT] = 1'b1;
+          if (cause == EXC_RETURN) events[EV_CONFLICT_BNRP] = 1'b1;
+        end
+        if (queue[i].due > cycle && queue[i].kind == KIND_IRP && cause == EXC_RETURN)
+          events[EV_CONFLICT_BIRP] = 1'b1;
+      end
+      nrp_owner = 2;
+      held_by_nop = '{0, 0};
+      held_by_return = '{0, 0};
       nrp  = pkt_slots[0].addr & 32'hFFFF_FFFE;
       nrqs = 0;
       foreach (nrqt[i]) nrqt[i] = 0;
@@ -1147,6 +1273,30 @@ package fdsp_ref_pkg;
       exceptions++;
       last_cause = cause;
       if (trace) $display("model: cycle %0d exception cause %0d at %h", cycle, cause, nrp);
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Reset in mid-run
+    // -------------------------------------------------------------------------
+
+    // Take back every store transfer not yet seen on its port, newest first. The
+    // memory must never see them, because no request transfers once reset is low.
+    function int drop_stores();
+      store_xfer_t left[$];
+      int dropped;
+      left = {stores[0], stores[1]};
+      left.rsort(x) with (x.order);
+      foreach (left[i])
+      for (int b = 0; b < 8; b++)
+      if (left[i].be[b]) dmem.write8({left[i].addr, 3'(b)}, left[i].old[8*b+:8]);
+      dropped = left.size();
+      stores_dropped += dropped;
+      if (dropped > 0) events[EV_RESET_STORES] = 1'b1;
+      foreach (load_lands[i]) if (load_lands[i] > cycle) events[EV_RESET_LOADS] = 1'b1;
+      stores[0].delete();
+      stores[1].delete();
+      if (trace && dropped > 0) $display("model: %0d store transfers dropped by reset", dropped);
+      return dropped;
     endfunction
 
     // -------------------------------------------------------------------------
@@ -1194,6 +1344,8 @@ package fdsp_ref_pkg;
     static int writes_checked = 0;
     static int stores_checked = 0;
     static int packets_checked = 0;
+    // Cover events of the last clock, for the cover points
+    static bit [EV_COUNT-1:0] events = 0;
     // Set by a test that plants a fault: mismatches are printed, not raised
     static bit planted = 0;
 

@@ -16,6 +16,7 @@ module fdsp_ldst_tb
     logic pkt_valid;
     logic pred;
     logic kill;
+    logic after_reset;
     uop_t uop;
     uop_t other;
     logic [31:0] src1;
@@ -84,6 +85,39 @@ module fdsp_ldst_tb
   longint unsigned circular_count;
 
   fdsp_issue_if issue ();
+
+  // Decode both packets as DC does, because the testbench drives E1 itself
+  dec_t [PACKET_UNITS-1:0] dc_dec;
+  dec_t [PACKET_UNITS-1:0] e1_dec;
+
+  for (genvar i = 0; i < PACKET_UNITS; i++) begin : g_decode
+    fdsp_decode #(
+        .SLOT(slot_e'(i))
+    ) u_dc_decode (
+        .clk(clk),
+        .rst_n(rst_n),
+        .stall(1'b1),
+        .kill(1'b0),
+        .uop(issue.dc_pkt.uop[i]),
+        .dc_dec(dc_dec[i]),
+        .e1_dec()
+    );
+
+    fdsp_decode #(
+        .SLOT(slot_e'(i))
+    ) u_e1_decode (
+        .clk(clk),
+        .rst_n(rst_n),
+        .stall(1'b1),
+        .kill(1'b0),
+        .uop(issue.e1_pkt.uop[i]),
+        .dc_dec(e1_dec[i]),
+        .e1_dec()
+    );
+  end
+
+  assign issue.dc_dec = dc_dec;
+  assign issue.e1_dec = e1_dec;
   fdsp_opnd_if opnd ();
   fdsp_wport_if wp_d ();
   fdsp_wport_if wp_ld ();
@@ -124,6 +158,14 @@ module fdsp_ldst_tb
   assign stall = stall_req || ext_stall;
   assign issue.stall = stall;
 
+  // Operand routing delivers the offset of an access scaled by its size
+  function automatic logic [31:0] routed_offset(input stim_t stim);
+    logic [7:0] op;
+    op = stim.uop.instr[11:4];
+    if (!op[7]) return stim.src1;
+    return stim.src1 << size_log2(mem_type_e'(op[5:3]));
+  endfunction
+
   always_comb begin
     issue.dc_pkt = '0;
     issue.e1_pkt = '0;
@@ -134,7 +176,7 @@ module fdsp_ldst_tb
     issue.e1_pkt.uop[OTHER_SLOT] = cur.other;
     issue.e1_pred[OTHER_SLOT] = cur.other.valid;
     issue.e1_kill = cur.kill;
-    opnd.src1 = {96'd0, cur.src1};
+    opnd.src1 = {96'd0, routed_offset(cur)};
     opnd.src2 = {96'd0, cur.src2};
     opnd.src3 = cur.src3;
   end
@@ -218,6 +260,7 @@ module fdsp_ldst_tb
   // Build the next E1 slot
   function automatic stim_t draw_stim(input logic want_access, input logic side);
     stim_t stim;
+    predec_t pd;
     logic [7:0] op;
     logic [4:0] dst;
     logic [4:0] src2;
@@ -233,7 +276,6 @@ module fdsp_ldst_tb
     stim.pkt_valid = 1'b1;
     stim.pred = 1'b1;
     stim.uop.valid = 1'b1;
-    stim.uop.addr = $urandom() & ~32'd1;
     if (!want_access) begin
       pick = $urandom_range(99, 0);
       if (pick < 6) stim.pkt_valid = 1'b0;
@@ -276,8 +318,8 @@ module fdsp_ldst_tb
     end
 
     stim.uop.instr = canon(creg, z, dst, src2, src1, 1'b0, op, UNIT_D, side);
-    stim.uop.pd = predecode(stim.uop.instr);
-    if (stim.uop.pd.undef)
+    pd = predecode(stim.uop.instr);
+    if (pd.undef)
       fail($sformatf("testbench drew an undefined instruction %h", stim.uop.instr));
     return stim;
   endfunction
@@ -451,7 +493,8 @@ module fdsp_ldst_tb
     cycle++;
     if (!rst_n) begin
       if (reset_edges != 0 && (wp_d.res.valid || wp_ld.res.valid)) fail("result valid in reset");
-      if (dmem.req) fail("request in reset");
+      // The request may still be up at the first low edge, where it counts on neither side
+      if (reset_edges != 0 && dmem.req) fail("request in reset");
       reset_edges++;
       expect_d.delete();
       expect_ld.delete();
@@ -475,7 +518,7 @@ module fdsp_ldst_tb
         else if (cur.uop.valid && !cur.pred) cov_pred_false++;
         else if (cur.uop.valid && cur.kill) cov_kill++;
         if (cur.pkt_valid && cur.uop.valid && cur.pred && !cur.kill) begin
-          if (cur.uop.addr == 32'hFFFF_FFFE) cov_after_reset++;
+          if (cur.after_reset) cov_after_reset++;
           run_reference(cur);
         end
         amr_before = cur.amr;
@@ -487,7 +530,7 @@ module fdsp_ldst_tb
     if (!rst_n || !stall) begin
       if (force_access) begin
         next = draw_stim(1'b1, SLOT[2]);
-        next.uop.addr = 32'hFFFF_FFFE;
+        next.after_reset = 1'b1;
         generated++;
       end else if (drain || !rst_n) begin
         next = '0;

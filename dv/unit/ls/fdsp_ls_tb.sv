@@ -26,6 +26,8 @@ module fdsp_ls_tb;
     logic [4:0] reg_num;
     width_e width;
     logic [63:0] data;
+    bit sat;
+    logic [31:0] sat_instr;
   } expect_res_t;
 
   logic clk;
@@ -35,6 +37,39 @@ module fdsp_ls_tb;
   logic sat_event_s;
 
   fdsp_issue_if issue ();
+
+  // Decode both packets as DC does, because the testbench drives E1 itself
+  dec_t [PACKET_UNITS-1:0] dc_dec;
+  dec_t [PACKET_UNITS-1:0] e1_dec;
+
+  for (genvar i = 0; i < PACKET_UNITS; i++) begin : g_decode
+    fdsp_decode #(
+        .SLOT(slot_e'(i))
+    ) u_dc_decode (
+        .clk(clk),
+        .rst_n(rst_n),
+        .stall(1'b1),
+        .kill(1'b0),
+        .uop(issue.dc_pkt.uop[i]),
+        .dc_dec(dc_dec[i]),
+        .e1_dec()
+    );
+
+    fdsp_decode #(
+        .SLOT(slot_e'(i))
+    ) u_e1_decode (
+        .clk(clk),
+        .rst_n(rst_n),
+        .stall(1'b1),
+        .kill(1'b0),
+        .uop(issue.e1_pkt.uop[i]),
+        .dc_dec(e1_dec[i]),
+        .e1_dec()
+    );
+  end
+
+  assign issue.dc_dec = dc_dec;
+  assign issue.e1_dec = e1_dec;
   fdsp_opnd_if opnd_l ();
   fdsp_opnd_if opnd_s ();
   fdsp_wport_if wp_l ();
@@ -459,9 +494,14 @@ module fdsp_ls_tb;
     uop_t u;
     u.valid = valid;
     u.instr = t.instr;
-    u.addr = t.addr;
-    u.pd = predecode(t.instr);
     return u;
+  endfunction
+
+  // Target that DP adds for the .S slot
+  function automatic logic [31:0] dp_target(test_t t);
+    predec_t pd;
+    pd = predecode(t.instr);
+    return t.addr + pd.disp;
   endfunction
 
   function automatic packet_t make_packet(bit valid, bit l_valid, test_t l, bit s_valid, test_t s);
@@ -471,6 +511,7 @@ module fdsp_ls_tb;
     p.nop_count = 4'd1;
     p.uop[SLOT_LU] = make_uop(l, l_valid);
     p.uop[SLOT_SU] = make_uop(s, s_valid);
+    p.branch_target[SLOT_SU[2]] = dp_target(s);
     return p;
   endfunction
 
@@ -509,10 +550,11 @@ module fdsp_ls_tb;
       $error("[tb] %0s test %0s encodes an undefined instruction %h", unit, t.group, t.instr);
     end
 
-    if (sat_event !== (commit && m.saturated)) begin
+    // The saturation event is registered with the result of the last unstalled cycle
+    if (sat_event !== next.sat) begin
       errors++;
-      $error("[tb] %0s %0s sat_event %0b, expected %0b (instr %h src1 %h src2 %h mode %0b)", unit,
-             t.group, sat_event, commit && m.saturated, t.instr, t.src1, t.src2, sat_mode);
+      $error("[tb] %0s sat_event %0b, expected %0b (instr %h of the last issue cycle)", unit,
+             sat_event, next.sat, next.sat_instr);
     end
 
     // Branch and MVC outputs
@@ -546,6 +588,8 @@ module fdsp_ls_tb;
     // Result register after the edge
     if (!stall) begin
       next.valid = commit && pd.wr.en;
+      next.sat = commit && m.saturated;
+      next.sat_instr = t.instr;
       if (commit && pd.wr.en) begin
         next.reg_num = t.instr[27:23];
         next.width = m.wide ? W64 : W32;
@@ -808,7 +852,7 @@ module fdsp_ls_tb;
     issue.e1_pkt = '0;
     issue.stall = 1'b0;
     drive_e1();
-    l_expect = '{valid: 1'b0, reg_num: '0, width: W32, data: '0};
+    l_expect = '{valid: 1'b0, reg_num: '0, width: W32, data: '0, sat: 1'b0, sat_instr: '0};
     s_expect = l_expect;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
