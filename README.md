@@ -82,13 +82,49 @@ make lint elab kernels coverage formal mutants test
 | `make mutants` | The 30 deliberate one-line faults of `dv/mutants/mutants.tsv`, each applied to a copy of `rtl/` and run against its test |
 
 Outside CI you can run `make synth`, which synthesizes the cluster at the slow corner and
-reports the worst path of each pipeline stage into `build/synth/`.
+reports the worst path of each pipeline stage into `build/synth/`, with the cells and flops of
+the front end (`u_fetch`, `u_expand` and `u_dispatch`) beside those of the whole cluster. You can
+then run `make pnr`, which lays the cluster out (see Layout below).
 
 The RTL is in `rtl/` (`rtl/fdsp_cluster.f` is the shipped file list and `rtl/fdsp_checkers.f`
 adds the bound checker modules). The testbench is in `dv/`: memory models, the instruction-set
 reference model and the bound monitor in `dv/tb/`, test programs in `dv/tests/`, unit testbenches
 in `dv/unit/`, generated vectors with their generators in `dv/tests/cases/`, and figures typed in
 from published tables in `dv/tests/fixtures/`.
+
+## Layout
+
+`make pnr` places and routes the whole cluster. It runs the stock OpenROAD flow for ASAP7 on the
+netlist of `make synth`, with the settings of `pnr/config.mk` and the constraints of
+`syn/fdsp_cluster.sdc`, which synthesis uses too. Nothing runs at reduced size or unit by unit.
+You must run `make synth` first, because `make pnr` refuses a netlist that is older than the RTL.
+The flow uses four cores unless you give `NUM_CORES`, and its files are in `build/pnr/`.
+
+Setup is timed at the slow corner (WC, 0.63 V, 100 C) and hold at the fast corner (BC, 0.77 V,
+25 C), both with the RVT cells. The clock is 2,500 ps with 50 ps of uncertainty. Every input and
+output has a minimum delay of 0 and a maximum delay of 30% of the period. The exceptions are the
+data grants and `l1d_stall`, which come from flops in the memory and have 25%, and `boot_addr`,
+which is a static strap and has a false path.
+
+After the layout, `make pnr` runs three checks and fails if any of them fails:
+
+1. `pnr/pnr_report.py` reads the figures that the flow's last step writes through
+   `pnr/figures.tcl`, and the router's log and DRC report. It fails on negative setup or hold
+   slack at either corner, a routing DRC violation, an unrouted net, a latch, or a report, line
+   or figure that is missing or that it cannot read.
+2. The equivalence checker proves the routed netlist equal to the RTL. A difference, a proof that
+   ends without an answer and a check that does not run all fail.
+3. The integer loop test (`+TEST=loop_kernel` of `dv/tb/fdsp_tb_top.sv`, seed 1) runs on the
+   routed netlist with the ASAP7 cell models and their timing off, from unknown values. The
+   testbench is compiled with `FDSP_NETLIST`, which leaves out the monitor (a netlist has no
+   internal names to bind it to) and checks that `pf_req_valid`, `pf_rsp_ready`, `da_req` and
+   `db_req` are known in every cycle after reset, and that the write enable, address and byte
+   enables of a request are known while it is asserted. The test passes on the final memory
+   contents and the done code, as in RTL runs.
+
+`build/pnr/summary.txt` holds the results of all three. On four cores of a machine shared with
+other work, the layout took about 90 minutes, most of it in global placement (20 minutes) and in
+the clock tree step with its hold repair (27 minutes).
 
 ## Measured results
 
@@ -102,14 +138,19 @@ data memory, as the requirements state them.
 | Complex binary32 FIR | at least 7.5 multiplies per cycle | 7.87 with zero-wait program memory (15 fetch stall cycles); 4.60 with random-wait program memory | `make cfir` |
 | Interrupt to first handler packet, no branch in flight | within 16 cycles | 8 cycles; 15 with an 8-cycle NOP in progress | `make test` (`top_irq_latency`) |
 | Synthesis, ASAP7 RVT, slow corner, 2.5 ns | no negative setup slack | +7 ps by the synthesis tool's layout estimate; -284 ps (E2 tile) with ideal clocks before buffering; 275,007 cells, 28,975 flops, 36,795 um2 | `make synth` |
+| Front end in synthesis | none | 102,781 of the 275,007 cells and 14,391 of the 28,975 flops (`u_fetch` 7,658 and 2,479, `u_expand` 89,969 and 11,164, `u_dispatch` 5,154 and 748) | `make synth` |
+| Layout, setup at WC, 2.5 ns | no negative setup slack | worst +20.8 ps, total negative slack 0 | `make pnr` |
+| Layout, hold at BC | no negative hold slack | worst -1.37 ps, total -21.8 ps (missed, see Known issues); +43.5 ps at WC | `make pnr` |
+| Layout, routing | every net routed, no DRC violation | 0 unrouted nets, 0 routing DRC violations | `make pnr` |
+| Layout, size | none | core 73,426 um2 (271 um square), 371,890 cells without fill and taps, 28,933 flops, utilization 61.0% | `make pnr` |
+| Routed netlist from X, `loop_kernel` | passes, every control output known after reset | passes, no cycle with an unknown control output | `make pnr` |
 | Mutants | every one killed, at most two waived | 29 of 30 killed; m004 proved equivalent (after elaboration); none waived | `make mutants` |
 | Formal proofs | pass | dispatch order and packet size, result latency of .L, .S, .M, binary32 and .D/loads, load/store transfers under stall: all proved unbounded | `make formal` |
 | Line and branch coverage | 90% each | lines 97.5% and branches 95.2% of `rtl/` before exclusions, 100% after the 86 listed exclusions; all 71 cover points hit, without the data of the tests in `dv/known_failures.txt` | `make coverage` |
 
 The random-wait program-memory runs are reported and not held to the requirements, which are
 stated for zero-wait memories. The program-memory model delivers about 0.43 fetch packets per
-cycle there, less than the kernels need. Place and route (`make pnr`) is not built yet, so no
-figure above comes from a routed layout.
+cycle there, less than the kernels need.
 
 ## Known issues
 
@@ -124,15 +165,24 @@ its reason.
 - With random-wait program memory the kernels reach 26.25 MACs per cycle, 60.5% and 4.60
   multiplies per cycle. The program-memory model then delivers less than one fetch packet per
   cycle, fewer than the loops consume.
-- Timing is met only by the synthesis tool's layout estimate (+7 ps). With ideal clocks before
-  buffering, ten of the seventeen path groups of `make synth` are negative, the worst being the
-  .M tile stage (-284 ps), the binary32 add of .L and .S (-253 ps) and the fetch-to-expansion
-  path (-201 ps). No layout has been made (`make pnr` is not built), so no routed figure, hold
-  check, equivalence proof of a routed netlist or gate-level test exists yet.
+- With ideal clocks before buffering, ten of the seventeen path groups of `make synth` are
+  negative, the worst being the .M tile stage (-284 ps), the binary32 add of .L and .S (-253 ps)
+  and the fetch-to-expansion path (-201 ps). After layout, setup is met at the slow corner with
+  +20.8 ps (`make pnr`).
+- `make pnr` fails on hold at the fast corner: -1.37 ps worst and -21.8 ps in total after
+  extraction of the routed layout, the worst at the E2 product registers of the .M units
+  (`u_m2.product[195]`, whose enable holds its value through one gate back to its own input).
+  Hold was repaired to zero on the global route's estimate, and the routed wires took it back
+  below. A margin for the hold repair (`HOLD_SLACK_MARGIN`) has not been tried.
+- The synthesis and layout figures were measured on the RTL before the DC decode stage and the
+  narrower late select of E1 were merged, and `make pnr` has not been run on the RTL since.
+- The layout figures come from the netlist of `make synth` before it grouped the cells by module.
+  The grouped netlist has the same cells, area and path-group slacks, but the cells of the glue
+  logic have new names, so `make pnr` on it lays it out again, and that run has not been made.
 - The .M units round normal binary32 products in E4 and not in E3 as the plan suggests; the
   unit's synthesis estimate left +51 ps there.
-- The front end is about 117,000 of the 275,000 cells, mostly the two 8-slot windows and their
-  queues of expanded slots.
+- The front end is 102,781 of the 275,007 cells (`make synth`), and the expansion unit alone is
+  89,969 of them.
 - The 64-tap FIR kernel does not follow the plan's schedule, which needs more pair loads than
   the .D units have slots with the FIR window as specified. It runs two output groups per side
   instead.
