@@ -174,8 +174,9 @@ its reason.
   (`u_m2.product[195]`, whose enable holds its value through one gate back to its own input).
   Hold was repaired to zero on the global route's estimate, and the routed wires took it back
   below. A margin for the hold repair (`HOLD_SLACK_MARGIN`) has not been tried.
-- The synthesis and layout figures were measured on the RTL before the DC decode stage and the
-  narrower late select of E1 were merged, and `make pnr` has not been run on the RTL since.
+- The synthesis and layout figures were measured on the RTL before the DC decode stage, the
+  rebalanced binary32 add pipe, the registered flag events and the narrower late select of E1
+  were merged, and `make pnr` has not been run on the RTL since.
 - The layout figures come from the netlist of `make synth` before it grouped the cells by module.
   The grouped netlist has the same cells, area and path-group slacks, but the cells of the glue
   logic have new names, so `make pnr` on it lays it out again, and that run has not been made.
