@@ -143,6 +143,7 @@ data memory, as the requirements state them.
 | Layout, hold at BC | no negative hold slack | worst -1.37 ps, total -21.8 ps (missed, see Known issues); +43.5 ps at WC | `make pnr` |
 | Layout, routing | every net routed, no DRC violation | 0 unrouted nets, 0 routing DRC violations | `make pnr` |
 | Layout, size | none | core 73,426 um2 (271 um square), 371,890 cells without fill and taps, 28,933 flops, utilization 61.0% | `make pnr` |
+| Routed netlist against the RTL | proved equal | equivalent (mode replace, registers free), 29 minutes on three cores | `make pnr` (its proof step, run alone, see Known issues) |
 | Routed netlist from X, `loop_kernel` | passes, every control output known after reset | passes, no cycle with an unknown control output | `make pnr` |
 | Mutants | every one killed, at most two waived | 29 of 30 killed; m004 proved equivalent (after elaboration); none waived | `make mutants` |
 | Formal proofs | pass | dispatch order and packet size, result latency of .L, .S, .M, binary32 and .D/loads, load/store transfers under stall: all proved unbounded | `make formal` |
@@ -177,6 +178,10 @@ its reason.
 - The synthesis and layout figures were measured on the RTL before the DC decode stage, the
   rebalanced binary32 add pipe, the registered flag events and the narrower late select of E1
   were merged, and `make pnr` has not been run on the RTL since.
+- In the one full run of `make pnr`, the proof step stopped at a job file that the equivalence
+  checker refused. The step was fixed and then run alone on the netlist written from the global
+  route's database, which differs from the routed netlist only in its first comment line, and
+  against the same RTL. That proof passed, but no run of `make pnr` has passed all its steps.
 - The layout figures come from the netlist of `make synth` before it grouped the cells by module.
   The grouped netlist has the same cells, area and path-group slacks, but the cells of the glue
   logic have new names, so `make pnr` on it lays it out again, and that run has not been made.
