@@ -190,6 +190,8 @@ its reason.
   unit's synthesis estimate left +51 ps there.
 - The front end is 75,549 of the 243,694 cells (`make synth`), and the expansion unit alone is
   66,490 of them.
+- The synthesis figures above were measured before the .M tile change (products left in
+  carry-save form and reduced in E3) was merged, and `make synth` has not been run since.
 - The 64-tap FIR kernel does not follow the plan's schedule, which needs more pair loads than
   the .D units have slots with the FIR window as specified. It runs two output groups per side
   instead.
