@@ -137,8 +137,8 @@ data memory, as the requirements state them.
 | Complex 16-bit matrix-vector | at least 90% of two complex matrix products per cycle | 96.6% with zero-wait program memory (7 fetch stall cycles); 60.5% with random-wait program memory | `make matvec` |
 | Complex binary32 FIR | at least 7.5 multiplies per cycle | 7.87 with zero-wait program memory (15 fetch stall cycles); 4.60 with random-wait program memory | `make cfir` |
 | Interrupt to first handler packet, no branch in flight | within 16 cycles | 8 cycles; 15 with an 8-cycle NOP in progress | `make test` (`top_irq_latency`) |
-| Synthesis, ASAP7 RVT, slow corner, 2.5 ns | no negative setup slack | +15 ps by the synthesis tool's layout estimate; -426 ps (reset into the expansion windows) with ideal clocks before buffering; 243,694 cells, 25,644 flops, 32,532 um2 | `make synth` |
-| Front end in synthesis | none | 75,549 of the 243,694 cells and 10,753 of the 25,644 flops (`u_fetch` 6,378 and 2,479, `u_expand` 66,490 and 7,876, `u_dispatch` 2,681 and 398) | `make synth` |
+| Synthesis, ASAP7 RVT, slow corner, 2.5 ns | no negative setup slack | 0 ps by the synthesis tool's layout estimate; -368 ps (E3 and E4 of .M) with ideal clocks before buffering; 254,679 cells, 27,013 flops, 34,206 um2 | `make synth` |
+| Front end in synthesis | none | 73,873 of the 254,679 cells and 10,755 of the 27,013 flops (`u_fetch` 6,602 and 2,481, `u_expand` 64,545 and 7,876, `u_dispatch` 2,726 and 398) | `make synth` |
 | Layout, setup at WC, 2.5 ns | no negative setup slack | worst +20.8 ps, total negative slack 0 | `make pnr` |
 | Layout, hold at BC | no negative hold slack | worst -1.37 ps, total -21.8 ps (missed, see Known issues); +43.5 ps at WC | `make pnr` |
 | Layout, routing | every net routed, no DRC violation | 0 unrouted nets, 0 routing DRC violations | `make pnr` |
@@ -166,9 +166,10 @@ its reason.
 - With random-wait program memory the kernels reach 26.25 MACs per cycle, 60.5% and 4.60
   multiplies per cycle. The program-memory model then delivers less than one fetch packet per
   cycle, fewer than the loops consume.
-- With ideal clocks before buffering, eight of the seventeen path groups of `make synth` are
-  negative, the worst being `rst_n` into the expansion windows (-426 ps), other inputs into them
-  (-342 ps), the fetch-to-expansion path (-288 ps) and the E3 and E4 stages of .M (-286 ps).
+- Synthesis meets the clock by its layout estimate with no time to spare (0 ps). With ideal
+  clocks before buffering, seven of the seventeen path groups of `make synth` are negative, the
+  worst being the E3 and E4 stages of .M (-368 ps), `rst_n` into the expansion windows
+  (-263 ps), the E1 stage of .L and .S (-228 ps) and the fetch-to-expansion path (-205 ps).
   After layout of the earlier RTL, setup was met at the slow corner with +20.8 ps (`make pnr`).
 - `make pnr` fails on hold at the fast corner: -1.37 ps worst and -21.8 ps in total after
   extraction of the routed layout, the worst at the E2 product registers of the .M units
@@ -176,7 +177,8 @@ its reason.
   Hold was repaired to zero on the global route's estimate, and the routed wires took it back
   below. A margin for the hold repair (`HOLD_SLACK_MARGIN`) has not been tried.
 - The layout figures were measured on the RTL before the DC decode stage, the rebalanced
-  binary32 add pipe, the registered flag events and the narrower late select of E1 were merged.
+  binary32 add pipe, the registered flag events, the narrower late select of E1 and the
+  carry-save .M tiles were merged.
   That RTL gave 275,007 cells, 28,975 flops and 36,795 um2 in `make synth`, with +7 ps by the
   estimate. `make pnr` has not been run on the current RTL.
 - In the one full run of `make pnr`, the proof step stopped at a job file that the equivalence
@@ -188,10 +190,8 @@ its reason.
   logic have new names, so `make pnr` on it lays it out again, and that run has not been made.
 - The .M units round normal binary32 products in E4 and not in E3 as the plan suggests; the
   unit's synthesis estimate left +51 ps there.
-- The front end is 75,549 of the 243,694 cells (`make synth`), and the expansion unit alone is
-  66,490 of them.
-- The synthesis figures above were measured before the .M tile change (products left in
-  carry-save form and reduced in E3) was merged, and `make synth` has not been run since.
+- The front end is 73,873 of the 254,679 cells (`make synth`), and the expansion unit alone is
+  64,545 of them.
 - The 64-tap FIR kernel does not follow the plan's schedule, which needs more pair loads than
   the .D units have slots with the FIR window as specified. It runs two output groups per side
   instead.
