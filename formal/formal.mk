@@ -1,20 +1,25 @@
 # Formal proofs
 
-FORMAL_JOBS := dispatch ls_unit l_unit fp_unit m_unit ldst
-FORMAL_TIMEOUT ?= 1200
+# Longest jobs first
+FORMAL_JOBS := pipe_ctrl.collision pipe_ctrl.entry pipe_ctrl.registers pipe_ctrl.stall \
+  pipe_ctrl.internal_error dispatch $(foreach unit,ls_unit l_unit fp_unit m_unit ldst,$(unit).a $(unit).b)
+FORMAL_TIMEOUT ?= 900
 FORMAL_SIM_LIST := formal/fdsp_formal_sim.f
 FORMAL_SIM_TESTS := top_random_legal_s1 top_random_legal_s2 top_dport_order_s1 \
-  top_branch_full_slots_s1 top_loop_kernel top_consecutive_branches
+  top_branch_full_slots_s1 top_loop_kernel top_consecutive_branches top_random_illegal_s1 \
+  top_m_acc_collision top_irq_random_s1 top_irq_return_conflict top_irq_nesting top_irq_exc_handler
 FORMAL_DIR := $(BUILD)/formal
 
 .PHONY: formal
 
-# Run one proof; the report judges it, so a failing job does not stop the others
+# Run one proof, named file.task for a task of a file; the report judges it, so a failing job
+# does not stop the others
 $(FORMAL_DIR)/%/finished: FORCE
 	@rm -rf $(@D) && mkdir -p $(FORMAL_DIR)
-	@echo "[formal] $*: running formal/$*.sby"
+	@echo "[formal] $*: running formal/$(basename $*).sby $(patsubst .%,%,$(suffix $*))"
 	@start=$$(date +%s); \
-	(cd formal && timeout -k 10 $(FORMAL_TIMEOUT) sby -f -d $(abspath $(@D)) $*.sby) > $(FORMAL_DIR)/$*.log 2>&1; \
+	(cd formal && timeout -k 10 $(FORMAL_TIMEOUT) sby -f -d $(abspath $(@D)) $(basename $*).sby \
+	  $(patsubst .%,%,$(suffix $*))) > $(FORMAL_DIR)/$*.log 2>&1; \
 	status=$$?; mkdir -p $(@D); \
 	echo "[formal] $*: sby exit status $$status after $$(( $$(date +%s) - start )) s, log in $(FORMAL_DIR)/$*.log"; \
 	echo $$status > $@
@@ -33,7 +38,7 @@ $(FORMAL_DIR)/sim/%/sim.result: FORCE
 formal: $(foreach job,$(FORMAL_JOBS),$(FORMAL_DIR)/$(job)/finished) \
   $(foreach test,$(FORMAL_SIM_TESTS),$(FORMAL_DIR)/sim/$(test)/sim.result)
 	@status=0; \
-	python3 formal/report.py $(addprefix $(FORMAL_DIR)/,$(FORMAL_JOBS)) || status=1; \
+	python3 formal/report.py $(KNOWN_FAILURES) $(addprefix $(FORMAL_DIR)/,$(FORMAL_JOBS)) || status=1; \
 	for test in $(FORMAL_SIM_TESTS); do \
 	  result=$$(cat $(FORMAL_DIR)/sim/$$test/sim.result); \
 	  echo "[formal] simulator $$test: $$result"; \
