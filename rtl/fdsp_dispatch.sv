@@ -10,70 +10,108 @@ module fdsp_dispatch
     fdsp_dpctl_if.dp dpctl
 );
 
+  localparam int unsigned WINDOW = PACKET_UNITS;
+  localparam int unsigned SLOT_W = 4;
+  localparam int unsigned INDEX_W = 5;
   localparam int unsigned COUNT_BITS = 4;
   localparam int unsigned NOP_BITS = 3;
+  localparam logic [2:0] DC_BRANCH_LEFT = 3'd5;
 
-  slot_t [PACKET_UNITS-1:0] window;
-  logic [PACKET_UNITS-1:0] member;
-  logic [PACKET_UNITS-1:0] closes;
-  logic [PACKET_UNITS-1:0] is_instr;
-  logic [PACKET_UNITS-1:0] is_nop;
-  logic [PACKET_UNITS-1:0] reads_cross;
-  logic [PACKET_UNITS-1:0][2:0] unit_slot;
-  logic [PACKET_UNITS-1:0][31:0] slot_target;
+  logic sid;
+  xpkt_t first;
+  // Only the first eight slots of the second packet can reach the window
+  // verilator lint_off UNUSEDSIGNAL
+  xpkt_t second;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [SLOT_W-1:0] ptr;
+
+  slot_t [WINDOW-1:0] window;
+  logic [WINDOW-1:0] present;
+  logic [WINDOW-1:0][31:0] slot_addr;
+  route_t [WINDOW-1:0] route;
+
+  logic [WINDOW-1:0] member;
+  logic [WINDOW-1:0] closes;
+  logic [WINDOW-1:0] is_instr;
+  logic [WINDOW-1:0] is_nop;
+  logic [WINDOW-1:0] reads_cross;
+  logic [WINDOW-1:0][2:0] unit_slot;
+  logic [WINDOW-1:0][31:0] slot_target;
   logic complete;
   logic chained_nine;
   logic available;
   logic [COUNT_BITS-1:0] size;
+  logic [INDEX_W-1:0] end_index;
+  logic retire;
   logic undef_found;
   logic unit_conflict;
   logic cross_conflict;
   logic branch_found;
-  logic [31:0] branch_target;
+  logic branch_side;
   packet_t packet;
 
   logic continuing;
   logic build_new;
   logic [NOP_BITS-1:0] nop_left_q;
-  logic [31:0] nop_addr_q;
   logic dc_branch_valid_q;
-  logic [31:0] dc_branch_target_q;
+  logic dc_branch_side_q;
 
-  // Select the stream
-  assign window = dpctl.tgt_due ? fe.tgt_slot : fe.cur_slot;
+  // Select the stream and its two expanded packets
+  assign sid = fe.cur_sid ^ dpctl.tgt_due;
+  assign first = fe.xpkt[sid][fe.first_pos[sid]];
+  assign second = fe.xpkt[sid][!fe.first_pos[sid]];
+  assign ptr = fe.slot_ptr[sid];
+
+  // Read the window at the slot pointer
+  always_comb begin
+    for (int k = 0; k < WINDOW; k++) begin
+      logic [INDEX_W-1:0] index;
+      logic [2:0] beyond;
+      logic in_first;
+      index = INDEX_W'(ptr) + INDEX_W'(k);
+      beyond = 3'(index - INDEX_W'(first.count));
+      in_first = index < INDEX_W'(first.count);
+      window[k] = in_first ? first.slot[index[SLOT_W-1:0]] : second.slot[beyond];
+      present[k] = first.valid && (in_first || second.valid);
+      slot_addr[k] = {in_first ? first.addr : second.addr, window[k].offset, 1'b0};
+      route[k] = route_decode(window[k].instr);
+    end
+  end
 
   // Find the packet extent
   always_comb begin
     logic chained;
     chained = 1'b1;
-    for (int i = 0; i < PACKET_UNITS; i++) begin
-      member[i] = chained && window[i].valid;
-      chained   = member[i] && window[i].pbit;
-    end
-    for (int i = 0; i < PACKET_UNITS; i++) begin
-      closes[i] = member[i] && !window[i].pbit;
+    for (int i = 0; i < WINDOW; i++) begin
+      member[i] = chained && present[i];
+      chained   = member[i] && route[i].pbit;
+      closes[i] = member[i] && !route[i].pbit;
     end
   end
 
   assign complete = |closes;
-  assign chained_nine = member[PACKET_UNITS-1] && window[PACKET_UNITS-1].pbit;
+  assign chained_nine = member[WINDOW-1] && route[WINDOW-1].pbit;
   assign available = complete || chained_nine;
 
   always_comb begin
     size = '0;
-    for (int i = 0; i < PACKET_UNITS; i++) begin
+    for (int i = 0; i < WINDOW; i++) begin
       size = size + COUNT_BITS'(member[i]);
     end
   end
 
+  // Move the pointer past the packet, retiring the first expanded packet at its end
+  assign end_index = INDEX_W'(ptr) + INDEX_W'(size);
+  assign retire = end_index >= INDEX_W'(first.count);
+
   // Classify the slots
   always_comb begin
-    for (int i = 0; i < PACKET_UNITS; i++) begin
-      is_nop[i] = member[i] && window[i].pd.is_nop;
-      is_instr[i] = member[i] && !window[i].pd.is_nop;
-      reads_cross[i] = is_instr[i] && (window[i].pd.rd2.xpath || window[i].pd.rd3.xpath);
-      unit_slot[i] = {window[i].pd.side, window[i].pd.unit};
-      slot_target[i] = window[i].addr + window[i].pd.disp;
+    for (int i = 0; i < WINDOW; i++) begin
+      is_nop[i] = member[i] && route[i].is_nop;
+      is_instr[i] = member[i] && !route[i].is_nop;
+      reads_cross[i] = is_instr[i] && route[i].xpath;
+      unit_slot[i] = {route[i].side, route[i].unit};
+      slot_target[i] = slot_addr[i] + route[i].disp;
     end
   end
 
@@ -82,12 +120,12 @@ module fdsp_dispatch
     undef_found = 1'b0;
     unit_conflict = chained_nine;
     cross_conflict = 1'b0;
-    for (int i = 0; i < PACKET_UNITS; i++) begin
-      undef_found = undef_found || (member[i] && window[i].pd.undef);
-      for (int j = i + 1; j < PACKET_UNITS; j++) begin
+    for (int i = 0; i < WINDOW; i++) begin
+      undef_found = undef_found || (member[i] && route[i].undef);
+      for (int j = i + 1; j < WINDOW; j++) begin
         if (is_instr[i] && is_instr[j] && unit_slot[i] == unit_slot[j]) unit_conflict = 1'b1;
         if (is_nop[i] && is_nop[j]) unit_conflict = 1'b1;
-        if (reads_cross[i] && reads_cross[j] && window[i].pd.side == window[j].pd.side) begin
+        if (reads_cross[i] && reads_cross[j] && route[i].side == route[j].side) begin
           cross_conflict = 1'b1;
         end
       end
@@ -98,7 +136,7 @@ module fdsp_dispatch
   always_comb begin
     packet = '0;
     packet.valid = 1'b1;
-    packet.addr = window[0].addr;
+    packet.addr = slot_addr[0];
     packet.nop_count = 4'd1;
     if (undef_found) begin
       packet.cause = CAUSE_UNDEF;
@@ -111,25 +149,26 @@ module fdsp_dispatch
     end
 
     // The lowest slot wins a unit only in packets that are annulled anyway
-    for (int i = PACKET_UNITS - 1; i >= 0; i--) begin
+    for (int i = WINDOW - 1; i >= 0; i--) begin
       if (is_instr[i]) begin
         packet.uop[unit_slot[i]].valid = 1'b1;
         packet.uop[unit_slot[i]].instr = window[i].instr;
-        packet.uop[unit_slot[i]].addr = window[i].addr;
-        packet.uop[unit_slot[i]].pd = window[i].pd;
+        packet.uop[unit_slot[i]].addr = slot_addr[i];
+        packet.uop[unit_slot[i]].pd = predecode(window[i].instr);
+        if (route[i].unit == UNIT_S) packet.branch_target[route[i].side] = slot_target[i];
       end
-      if (is_nop[i]) packet.nop_count = window[i].pd.nop_count;
+      if (is_nop[i]) packet.nop_count = route[i].nop_count;
     end
   end
 
   // Find the first PC-relative branch
   always_comb begin
-    branch_found  = 1'b0;
-    branch_target = '0;
-    for (int i = PACKET_UNITS - 1; i >= 0; i--) begin
-      if (is_instr[i] && window[i].pd.branch == BRK_DISP) begin
-        branch_found  = 1'b1;
-        branch_target = slot_target[i];
+    branch_found = 1'b0;
+    branch_side  = 1'b0;
+    for (int i = WINDOW - 1; i >= 0; i--) begin
+      if (is_instr[i] && route[i].disp_branch) begin
+        branch_found = 1'b1;
+        branch_side  = route[i].side;
       end
     end
   end
@@ -144,21 +183,23 @@ module fdsp_dispatch
   // Consume slots
   assign fe.take = build_new && available && !issue.stall;
   assign fe.take_tgt = dpctl.tgt_due;
-  assign fe.take_count = size;
+  assign fe.take_retire = retire;
+  assign fe.take_ptr = retire ? SLOT_W'(end_index - INDEX_W'(first.count)) : SLOT_W'(end_index);
+  assign fe.starved_cur = build_new && !available && !dpctl.tgt_due;
   assign fe.redirect = dpctl.redirect;
   assign fe.redirect_addr = dpctl.redirect_addr;
 
-  // Request the oldest pending target
+  // Request the oldest pending target, a branch in DC when the queue has none
   always_comb begin
+    fe.tgt_req_valid = 1'b0;
+    fe.tgt_req_addr  = issue.dc_pkt.branch_target[dc_branch_side_q];
+    fe.tgt_req_left  = DC_BRANCH_LEFT;
     if (dpctl.req_valid) begin
       fe.tgt_req_valid = 1'b1;
       fe.tgt_req_addr  = dpctl.req_addr;
+      fe.tgt_req_left  = dpctl.req_left;
     end else if (dc_branch_valid_q) begin
       fe.tgt_req_valid = 1'b1;
-      fe.tgt_req_addr  = dc_branch_target_q;
-    end else begin
-      fe.tgt_req_valid = build_new && branch_found;
-      fe.tgt_req_addr  = branch_target;
     end
   end
 
@@ -167,9 +208,8 @@ module fdsp_dispatch
     if (!rst_n) begin
       issue.dc_pkt <= '0;
       dc_branch_valid_q <= 1'b0;
-      dc_branch_target_q <= '0;
+      dc_branch_side_q <= 1'b0;
       nop_left_q <= '0;
-      nop_addr_q <= '0;
     end else if (!issue.stall) begin
       if (dpctl.flush || dpctl.hold) begin
         issue.dc_pkt <= '0;
@@ -178,15 +218,14 @@ module fdsp_dispatch
       end else if (continuing) begin
         issue.dc_pkt <= '0;
         issue.dc_pkt.valid <= 1'b1;
-        issue.dc_pkt.addr <= nop_addr_q;
+        issue.dc_pkt.addr <= issue.dc_pkt.addr;
         dc_branch_valid_q <= 1'b0;
         nop_left_q <= nop_left_q - 1'b1;
       end else if (available) begin
         issue.dc_pkt <= packet;
         dc_branch_valid_q <= branch_found;
-        dc_branch_target_q <= branch_target;
+        dc_branch_side_q <= branch_side;
         nop_left_q <= NOP_BITS'(packet.nop_count - 4'd1);
-        nop_addr_q <= packet.addr;
       end else begin
         // Starved in a drain cycle, which is an empty issue cycle
         issue.dc_pkt <= '0;

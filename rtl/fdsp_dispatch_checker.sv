@@ -12,8 +12,12 @@ module fdsp_dispatch_checker
     input logic tgt_due,
     input logic take,
     input logic take_tgt,
-    input logic [3:0] take_count,
-    input slot_t [PACKET_UNITS-1:0] window,
+    input logic take_retire,
+    input logic [3:0] take_ptr,
+    input logic [3:0] first_count,
+    input logic [3:0] second_count,
+    input logic second_valid,
+    input logic [PACKET_UNITS-1:0][31:0] slot_addr,
     input logic [PACKET_UNITS-1:0] member,
     input logic [PACKET_UNITS-1:0] closes,
     input logic chained_nine,
@@ -27,12 +31,12 @@ module fdsp_dispatch_checker
 
   // Find the last slot of the packet taken now
   always_comb begin
-    last_addr = window[0].addr;
+    last_addr = slot_addr[0];
     ordered   = 1'b1;
     for (int i = 1; i < PACKET_UNITS; i++) begin
       if (member[i]) begin
-        last_addr = window[i].addr;
-        if (window[i].addr <= window[i-1].addr) ordered = 1'b0;
+        last_addr = slot_addr[i];
+        if (slot_addr[i] <= slot_addr[i-1]) ordered = 1'b0;
       end
     end
   end
@@ -52,10 +56,7 @@ module fdsp_dispatch_checker
   assert property (@(posedge clk) disable iff (!rst_n) take |-> !stall && !hold);
 
   take_whole_packet :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    take |-> (|closes || chained_nine) && take_count == 4'($countones(
-      member
-  )));
+  assert property (@(posedge clk) disable iff (!rst_n) take |-> |closes || chained_nine);
 
   take_target_when_due :
   assert property (@(posedge clk) disable iff (!rst_n) take |-> take_tgt == tgt_due);
@@ -68,7 +69,20 @@ module fdsp_dispatch_checker
 
   packets_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-    take && !take_tgt && follows_q |-> window[0].addr > last_addr_q);
+    take && !take_tgt && follows_q |-> slot_addr[0] > last_addr_q);
+
+  // A packet never reaches past the second expanded packet
+  pointer_in_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    take && !take_retire |-> take_ptr < first_count);
+
+  pointer_in_second :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    take && take_retire && second_valid |-> take_ptr <= second_count);
+
+  expanded_packets_full :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    second_valid |-> second_count >= 4'(PACKET_UNITS) && first_count >= 4'(PACKET_UNITS));
 
   flush_unstalled :
   assert property (@(posedge clk) disable iff (!rst_n) flush |-> !stall);
@@ -88,8 +102,12 @@ bind fdsp_dispatch fdsp_dispatch_checker u_checker (
     .tgt_due(dpctl.tgt_due),
     .take(fe.take),
     .take_tgt(fe.take_tgt),
-    .take_count(fe.take_count),
-    .window(window),
+    .take_retire(fe.take_retire),
+    .take_ptr(fe.take_ptr),
+    .first_count(first.count),
+    .second_count(second.count),
+    .second_valid(second.valid),
+    .slot_addr(slot_addr),
     .member(member),
     .closes(closes),
     .chained_nine(chained_nine),

@@ -17,6 +17,7 @@ interface fdsp_dpctl_if;
   logic tgt_due;
   logic req_valid;
   logic [31:0] req_addr;
+  logic [2:0] req_left;
 
   modport dp(
       output starved,
@@ -27,7 +28,8 @@ interface fdsp_dpctl_if;
       input redirect_addr,
       input tgt_due,
       input req_valid,
-      input req_addr
+      input req_addr,
+      input req_left
   );
 
   modport ctrl(
@@ -39,6 +41,7 @@ interface fdsp_dpctl_if;
       output redirect_addr,
       output tgt_due,
       output req_valid,
-      output req_addr
+      output req_addr,
+      output req_left
   );
 endinterface

@@ -1,4 +1,4 @@
-// Packet expansion and dispatch windows
+// Packet expansion
 
 module fdsp_expand
   import fdsp_pkg::*;
@@ -11,62 +11,57 @@ module fdsp_expand
 );
 
   localparam int unsigned STREAMS = 2;
-  localparam int unsigned ROLE_CUR = 0;
-  localparam int unsigned ROLE_TGT = 1;
-  localparam int unsigned WINDOW = PACKET_UNITS;
-  localparam int unsigned RAW_SLOTS = 2 * FETCH_WORDS;
-  localparam int unsigned QUEUE_SLOTS = 22;
-  localparam int unsigned MERGE_SLOTS = QUEUE_SLOTS + WINDOW;
-  localparam int unsigned QCOUNT_W = 5;
-  localparam int unsigned ECOUNT_W = 4;
-  localparam int unsigned SHIFT_W = 4;
-  localparam int unsigned PAD_SLOTS = 2 ** ECOUNT_W;
+  localparam int unsigned POSITIONS = 2;
+  localparam int unsigned BODY_WORDS = FETCH_WORDS - 1;
+  localparam int unsigned SLOT_W = 4;
 
-  // Slot queue per role, whose first WINDOW entries are the dispatch window
-  slot_t q_slot[STREAMS][QUEUE_SLOTS];
-  logic [QUEUE_SLOTS-1:0] q_valid[STREAMS];
-  logic [QCOUNT_W-1:0] q_count[STREAMS];
+  // Expanded packets by stream id and position
+  logic [POSITIONS-1:0] pos_valid[STREAMS];
+  xpkt_t pos_pkt[STREAMS][POSITIONS];
+  logic first_q[STREAMS];
+  logic [SLOT_W-1:0] ptr_q[STREAMS];
 
-  // One expanded fetch packet waiting to join the queue
-  slot_t e_slot[STREAMS][MAX_SLOTS];
-  logic [ECOUNT_W-1:0] e_count[STREAMS];
-  slot_t e_pad[STREAMS][PAD_SLOTS];
-  logic [STREAMS-1:0] e_valid;
-
-  // Start offset of a stream's first packet
-  logic [STREAMS-1:0] first_pkt;
-  logic [4:1] start_off[STREAMS];
+  // First packet of a stream, whose slots below the start address are skipped
+  logic start_q[STREAMS];
+  logic [4:1] start_off_q[STREAMS];
 
   // Target request as last seen
-  logic tgt_active;
-  logic [31:0] tgt_req_q;
+  logic tgt_active_q;
+  logic [31:0] tgt_addr_q;
+  logic starved_q;
 
+  logic cur_sid;
+  logic tgt_sid;
+  logic take_sid;
   logic redirect;
   logic switch_tgt;
-  logic take_cur;
   logic tgt_start;
   logic tgt_stop;
-  logic [SHIFT_W-1:0] take_shift[STREAMS];
+  logic [STREAMS-1:0] drop;
 
-  slot_t x_slot[STREAMS][MAX_SLOTS];
-  logic [ECOUNT_W-1:0] x_count[STREAMS];
-  logic [STREAMS-1:0] merge;
-  logic [STREAMS-1:0] pop;
-  slot_t l_slot[STREAMS][MERGE_SLOTS];
-  logic [MERGE_SLOTS-1:0] l_valid[STREAMS];
-  logic [QCOUNT_W-1:0] l_count[STREAMS];
+  xpkt_t x_pkt[STREAMS];
+  logic [SLOT_W-1:0] x_skip[STREAMS];
+  logic pop[STREAMS];
+  logic write_first[STREAMS];
+  logic write_pos[STREAMS];
+
+  assign cur_sid = fbuf.cur_sid;
+  assign tgt_sid = ~cur_sid;
+  assign take_sid = cur_sid ^ fe.take_tgt;
 
   // Decode stream commands
   always_comb begin
     logic tgt_new;
     redirect = fe.redirect;
     switch_tgt = fe.take && fe.take_tgt && !redirect;
-    take_cur = fe.take && !fe.take_tgt && !redirect;
-    tgt_new = fe.tgt_req_valid && (!tgt_active || fe.tgt_req_addr != tgt_req_q);
+    tgt_new = fe.tgt_req_valid && (!tgt_active_q || fe.tgt_req_addr != tgt_addr_q);
     tgt_start = !redirect && !switch_tgt && tgt_new;
-    tgt_stop = !redirect && !switch_tgt && tgt_active && !fe.tgt_req_valid;
-    take_shift[ROLE_CUR] = take_cur ? fe.take_count : '0;
-    take_shift[ROLE_TGT] = switch_tgt ? fe.take_count : '0;
+    tgt_stop = !redirect && !switch_tgt && tgt_active_q && !fe.tgt_req_valid;
+
+    drop = '0;
+    if (redirect) drop = '1;
+    else if (switch_tgt) drop[cur_sid] = 1'b1;
+    else if (tgt_start || tgt_stop) drop[tgt_sid] = 1'b1;
   end
 
   assign fbuf.redirect = redirect;
@@ -75,249 +70,160 @@ module fdsp_expand
   assign fbuf.tgt_start = tgt_start;
   assign fbuf.tgt_addr = fe.tgt_req_addr[31:5];
   assign fbuf.tgt_stop = tgt_stop;
-  assign fbuf.pop = pop;
+  assign fbuf.tgt_left = fe.tgt_req_left;
+  assign fbuf.cur_starved = starved_q;
 
-  // Halfword addresses leave bit 0 of the redirect address unused
-  logic unused_redirect_bit;
-  assign unused_redirect_bit = fe.redirect_addr[0];
+  // Halfword addresses leave bit 0 unused
+  logic unused_addr_bits;
+  assign unused_addr_bits = fe.redirect_addr[0] ^ fe.tgt_req_addr[0];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      tgt_active <= 1'b0;
+      tgt_active_q <= 1'b0;
+      starved_q <= 1'b0;
     end else begin
-      tgt_active <= !redirect && !switch_tgt && fe.tgt_req_valid;
+      tgt_active_q <= !redirect && !switch_tgt && fe.tgt_req_valid;
+      starved_q <= fe.starved_cur && !redirect && !switch_tgt;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (tgt_start) tgt_req_q <= fe.tgt_req_addr;
+    if (tgt_start) tgt_addr_q <= fe.tgt_req_addr;
   end
 
-  // Expand the head packet of each role
-  for (genvar r = 0; r < STREAMS; r++) begin : g_expand
+  // Expand the oldest buffered packet of each stream
+  for (genvar s = 0; s < STREAMS; s++) begin : g_stream
     header_t hdr;
     logic is_hdr;
-    slot_t raw_slot[RAW_SLOTS];
-    logic [RAW_SLOTS-1:0] raw_keep;
-    logic [4:1] skip_below;
+    logic no_compact;
+    logic [FETCH_WORDS-1:0] compact;
+    logic [SLOT_W-1:0] first_slot[FETCH_WORDS];
+    logic [31:0] low[FETCH_WORDS];
+    logic [31:0] high[FETCH_WORDS];
 
-    assign hdr = header_t'(fbuf.head_data[r][FETCH_BITS-1-:XLEN]);
+    assign hdr = header_t'(fbuf.head_data[s][FETCH_BITS-1-:XLEN]);
     assign is_hdr = hdr.sig == HEADER_SIG;
-    assign skip_below = first_pkt[r] ? start_off[r] : '0;
+    assign no_compact = is_hdr && hdr.layout == '0;
 
-    // Split words into slots and pre-decode each
-    for (genvar w = 0; w < FETCH_WORDS; w++) begin : g_word
-      logic [XLEN-1:0] word;
-      logic compact;
-      logic present;
-      logic compact_pbit;
-      logic [31:0] base;
-
-      assign word = fbuf.head_data[r][w*XLEN+:XLEN];
-      assign base = {fbuf.head_addr[r], 3'(w), 2'd0};
-      if (w < FETCH_WORDS - 1) begin : g_body
-        assign compact = is_hdr && hdr.layout[w];
-        assign present = 1'b1;
-        assign compact_pbit = hdr.pbits[2*w];
-      end else begin : g_top
-        assign compact = 1'b0;
-        assign present = !is_hdr;
-        assign compact_pbit = 1'b0;
-      end
-
-      always_comb begin
-        raw_slot[2*w].valid = 1'b1;
-        raw_slot[2*w].instr = compact ? expand_compact(word[15:0], hdr) : word;
-        raw_slot[2*w].pbit = compact ? compact_pbit : word[0];
-        raw_slot[2*w].addr = base;
-        raw_slot[2*w].pd = predecode(raw_slot[2*w].instr);
-        raw_keep[2*w] = present && ({3'(w), 1'b0} >= (compact ? skip_below : {skip_below[4:2], 1'b0}));
-      end
-
-      if (w < FETCH_WORDS - 1) begin : g_high
-        always_comb begin
-          raw_slot[2*w+1].valid = 1'b1;
-          raw_slot[2*w+1].instr = expand_compact(word[31:16], hdr);
-          raw_slot[2*w+1].pbit = hdr.pbits[2*w+1];
-          raw_slot[2*w+1].addr = {base[31:2], 2'd2};
-          raw_slot[2*w+1].pd = predecode(raw_slot[2*w+1].instr);
-          raw_keep[2*w+1] = compact && ({3'(w), 1'b1} >= skip_below);
-        end
-      end else begin : g_none
-        always_comb begin
-          raw_slot[2*w+1] = '0;
-          raw_keep[2*w+1] = 1'b0;
-        end
-      end
-    end
-
-    // Pack kept slots densely in address order
+    // Split the words into slots
     always_comb begin
-      logic [ECOUNT_W-1:0] pos;
-      pos = '0;
-      for (int k = 0; k < MAX_SLOTS; k++) begin
-        x_slot[r][k] = '0;
-      end
-      for (int p = 0; p < RAW_SLOTS; p++) begin
-        for (int k = 0; k < MAX_SLOTS; k++) begin
-          if (raw_keep[p] && pos == ECOUNT_W'(k)) x_slot[r][k] = x_slot[r][k] | raw_slot[p];
+      logic [SLOT_W-1:0] next;
+      next = '0;
+      for (int w = 0; w < FETCH_WORDS; w++) begin
+        logic [XLEN-1:0] word;
+        word = fbuf.head_data[s][w*XLEN+:XLEN];
+        compact[w] = is_hdr && !no_compact && w < BODY_WORDS && hdr.layout[w%BODY_WORDS];
+        first_slot[w] = next;
+        next = next + (compact[w] ? SLOT_W'(2) : SLOT_W'(1));
+        if (compact[w]) begin
+          low[w]  = expand_compact(word[15:0], hdr) | {31'd0, hdr.pbits[(2*w)%MAX_SLOTS]};
+          high[w] = expand_compact(word[31:16], hdr) | {31'd0, hdr.pbits[(2*w+1)%MAX_SLOTS]};
+        end else begin
+          low[w]  = no_compact ? UNDEF_SLOT : word;
+          high[w] = '0;
         end
-        pos = pos + ECOUNT_W'(raw_keep[p]);
       end
-      x_count[r] = pos;
+    end
+
+    // Pack the slots densely in address order
+    always_comb begin
+      logic [SLOT_W-1:0] count;
+      logic [SLOT_W-1:0] skip;
+      x_pkt[s] = '0;
+      x_pkt[s].valid = 1'b1;
+      x_pkt[s].addr = fbuf.head_addr[s];
+      count = '0;
+      skip = '0;
+      for (int w = 0; w < FETCH_WORDS; w++) begin
+        // A header word gives no slot unless its layout marks no compact word
+        if (w < BODY_WORDS || !is_hdr || no_compact) begin
+          for (int j = 0; j < MAX_SLOTS; j++) begin
+            if (first_slot[w] == SLOT_W'(j)) begin
+              x_pkt[s].slot[j].instr = x_pkt[s].slot[j].instr | low[w];
+              x_pkt[s].slot[j].offset = x_pkt[s].slot[j].offset | {3'(w), 1'b0};
+            end
+            if (compact[w] && first_slot[w] + 1'b1 == SLOT_W'(j)) begin
+              x_pkt[s].slot[j].instr = x_pkt[s].slot[j].instr | high[w];
+              x_pkt[s].slot[j].offset = x_pkt[s].slot[j].offset | {3'(w), 1'b1};
+            end
+          end
+          count = count + (compact[w] ? SLOT_W'(2) : SLOT_W'(1));
+
+          // A start inside a 32-bit word selects that word
+          if ({3'(w), 1'b1} < start_off_q[s]) skip = skip + 1'b1;
+          if (compact[w] && {3'(w), 1'b0} < start_off_q[s]) skip = skip + 1'b1;
+        end
+      end
+      x_pkt[s].count = count;
+      x_skip[s] = skip;
+    end
+
+    // Find a free position once this cycle's retirement is applied
+    always_comb begin
+      logic [POSITIONS-1:0] valid;
+      logic first;
+      valid = pos_valid[s];
+      first = first_q[s];
+      if (fe.take && take_sid == 1'(s) && fe.take_retire) begin
+        valid[first] = 1'b0;
+        first = !first;
+      end
+      write_first[s] = !valid[first];
+      write_pos[s] = valid[first] ? !first : first;
+      pop[s] = fbuf.head_valid[s] && !drop[s] && !(valid[0] && valid[1]);
+    end
+
+    // Update positions and the slot pointer
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        pos_valid[s] <= '0;
+        first_q[s] <= 1'b0;
+        ptr_q[s] <= '0;
+        start_q[s] <= s == 0;
+        start_off_q[s] <= '0;
+      end else if (drop[s]) begin
+        pos_valid[s] <= '0;
+        first_q[s] <= 1'b0;
+        ptr_q[s] <= '0;
+        start_q[s] <= (redirect && cur_sid == 1'(s)) || (tgt_start && tgt_sid == 1'(s));
+        start_off_q[s] <= redirect ? fe.redirect_addr[4:1] : fe.tgt_req_addr[4:1];
+      end else begin
+        if (fe.take && take_sid == 1'(s)) begin
+          ptr_q[s] <= fe.take_ptr;
+          if (fe.take_retire) begin
+            pos_valid[s][first_q[s]] <= 1'b0;
+            first_q[s] <= !first_q[s];
+          end
+        end
+        if (pop[s]) begin
+          pos_valid[s][write_pos[s]] <= 1'b1;
+          if (write_first[s] && start_q[s]) begin
+            ptr_q[s]   <= x_skip[s];
+            start_q[s] <= 1'b0;
+          end
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (pop[s]) pos_pkt[s][write_pos[s]] <= x_pkt[s];
     end
   end
 
-  // Pad the waiting packet to a power of two for the indexed read below
+  // Present the positions
   always_comb begin
-    for (int r = 0; r < STREAMS; r++) begin
-      for (int k = 0; k < PAD_SLOTS; k++) begin
-        e_pad[r][k] = (k < MAX_SLOTS) ? e_slot[r][k%MAX_SLOTS] : '0;
+    for (int s = 0; s < STREAMS; s++) begin
+      for (int p = 0; p < POSITIONS; p++) begin
+        fe.xpkt[s][p] = pos_pkt[s][p];
+        fe.xpkt[s][p].valid = pos_valid[s][p];
       end
+      fe.first_pos[s] = first_q[s];
+      fe.slot_ptr[s] = ptr_q[s];
+      fbuf.expanded[s] = {1'b0, pos_valid[s][0]} + {1'b0, pos_valid[s][1]};
+      fbuf.pop[s] = pop[s];
     end
   end
 
-  // Append the waiting packet behind the queue, where only the valid bits wait for DP's take
-  always_comb begin
-    for (int r = 0; r < STREAMS; r++) begin
-      logic [MERGE_SLOTS-1:0] from_queue;
-      logic [MERGE_SLOTS-1:0] from_wait;
-      from_queue = '0;
-      from_wait  = '0;
-      for (int j = 0; j < MERGE_SLOTS; j++) begin
-        logic [ECOUNT_W-1:0] offset;
-        offset = ECOUNT_W'(j - 32'(q_count[r]));
-        l_slot[r][j] = '0;
-        if (j < QUEUE_SLOTS && q_valid[r][j%QUEUE_SLOTS]) begin
-          l_slot[r][j]  = q_slot[r][j%QUEUE_SLOTS];
-          from_queue[j] = 1'b1;
-        end else if (j >= 32'(q_count[r]) && j < 32'(q_count[r]) + 32'(e_count[r])) begin
-          l_slot[r][j] = e_pad[r][offset];
-          from_wait[j] = 1'b1;
-        end
-      end
-
-      // Merge when the packet fits after this cycle's take, to keep a full window
-      merge[r] = e_valid[r] &&
-          (32'(q_count[r]) + 32'(e_count[r]) <= QUEUE_SLOTS + 32'(take_shift[r]));
-      pop[r] = fbuf.head_valid[r] && (!e_valid[r] || merge[r]);
-      l_count[r] = q_count[r] + (merge[r] ? QCOUNT_W'(e_count[r]) : '0);
-      l_valid[r] = from_queue | (merge[r] ? from_wait : '0);
-    end
-  end
-
-  // Shift the queues by what DP takes
-  always_ff @(posedge clk) begin
-    logic [SHIFT_W-1:0] shift;
-    slot_t shifted;
-    shift = (take_cur || switch_tgt) ? fe.take_count : '0;
-    for (int i = 0; i < QUEUE_SLOTS; i++) begin
-      shifted = '0;
-      for (int s = 0; s <= WINDOW; s++) begin
-        if (shift == SHIFT_W'(s)) begin
-          shifted = switch_tgt ? l_slot[ROLE_TGT][i+s] : l_slot[ROLE_CUR][i+s];
-        end
-      end
-      q_slot[ROLE_CUR][i] <= shifted;
-      q_slot[ROLE_TGT][i] <= l_slot[ROLE_TGT][i];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      q_valid[ROLE_CUR] <= '0;
-      q_valid[ROLE_TGT] <= '0;
-      q_count[ROLE_CUR] <= '0;
-      q_count[ROLE_TGT] <= '0;
-    end else begin
-      if (redirect) begin
-        q_valid[ROLE_CUR] <= '0;
-        q_count[ROLE_CUR] <= '0;
-      end else if (switch_tgt) begin
-        q_valid[ROLE_CUR] <= QUEUE_SLOTS'(l_valid[ROLE_TGT] >> fe.take_count);
-        q_count[ROLE_CUR] <= l_count[ROLE_TGT] - QCOUNT_W'(fe.take_count);
-      end else if (take_cur) begin
-        q_valid[ROLE_CUR] <= QUEUE_SLOTS'(l_valid[ROLE_CUR] >> fe.take_count);
-        q_count[ROLE_CUR] <= l_count[ROLE_CUR] - QCOUNT_W'(fe.take_count);
-      end else begin
-        q_valid[ROLE_CUR] <= QUEUE_SLOTS'(l_valid[ROLE_CUR]);
-        q_count[ROLE_CUR] <= l_count[ROLE_CUR];
-      end
-
-      if (redirect || switch_tgt || tgt_start || tgt_stop) begin
-        q_valid[ROLE_TGT] <= '0;
-        q_count[ROLE_TGT] <= '0;
-      end else begin
-        q_valid[ROLE_TGT] <= QUEUE_SLOTS'(l_valid[ROLE_TGT]);
-        q_count[ROLE_TGT] <= l_count[ROLE_TGT];
-      end
-    end
-  end
-
-  // Load the waiting packet, which on a switch moves from the target to the current role
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      e_valid <= '0;
-      e_count[ROLE_CUR] <= '0;
-      e_count[ROLE_TGT] <= '0;
-      first_pkt <= '0;
-      start_off[ROLE_CUR] <= '0;
-      start_off[ROLE_TGT] <= '0;
-    end else begin
-      if (redirect) begin
-        e_valid[ROLE_CUR]   <= 1'b0;
-        first_pkt[ROLE_CUR] <= 1'b1;
-        start_off[ROLE_CUR] <= fe.redirect_addr[4:1];
-      end else if (switch_tgt) begin
-        e_valid[ROLE_CUR] <= pop[ROLE_TGT] || (e_valid[ROLE_TGT] && !merge[ROLE_TGT]);
-        if (pop[ROLE_TGT]) e_count[ROLE_CUR] <= x_count[ROLE_TGT];
-        else e_count[ROLE_CUR] <= e_count[ROLE_TGT];
-        first_pkt[ROLE_CUR] <= first_pkt[ROLE_TGT] && !pop[ROLE_TGT];
-        start_off[ROLE_CUR] <= start_off[ROLE_TGT];
-      end else begin
-        e_valid[ROLE_CUR] <= pop[ROLE_CUR] || (e_valid[ROLE_CUR] && !merge[ROLE_CUR]);
-        if (pop[ROLE_CUR]) begin
-          e_count[ROLE_CUR]   <= x_count[ROLE_CUR];
-          first_pkt[ROLE_CUR] <= 1'b0;
-        end
-      end
-
-      if (redirect || switch_tgt || tgt_stop) begin
-        e_valid[ROLE_TGT]   <= 1'b0;
-        first_pkt[ROLE_TGT] <= 1'b0;
-      end else if (tgt_start) begin
-        e_valid[ROLE_TGT]   <= 1'b0;
-        first_pkt[ROLE_TGT] <= 1'b1;
-        start_off[ROLE_TGT] <= fe.tgt_req_addr[4:1];
-      end else begin
-        e_valid[ROLE_TGT] <= pop[ROLE_TGT] || (e_valid[ROLE_TGT] && !merge[ROLE_TGT]);
-        if (pop[ROLE_TGT]) begin
-          e_count[ROLE_TGT]   <= x_count[ROLE_TGT];
-          first_pkt[ROLE_TGT] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int k = 0; k < MAX_SLOTS; k++) begin
-      if (switch_tgt) begin
-        e_slot[ROLE_CUR][k] <= pop[ROLE_TGT] ? x_slot[ROLE_TGT][k] : e_slot[ROLE_TGT][k];
-      end else if (pop[ROLE_CUR]) begin
-        e_slot[ROLE_CUR][k] <= x_slot[ROLE_CUR][k];
-      end
-      if (pop[ROLE_TGT]) e_slot[ROLE_TGT][k] <= x_slot[ROLE_TGT][k];
-    end
-  end
-
-  // Windows are the queue heads
-  always_comb begin
-    for (int i = 0; i < WINDOW; i++) begin
-      fe.cur_slot[i] = q_slot[ROLE_CUR][i];
-      fe.cur_slot[i].valid = q_valid[ROLE_CUR][i];
-      fe.tgt_slot[i] = q_slot[ROLE_TGT][i];
-      fe.tgt_slot[i].valid = q_valid[ROLE_TGT][i];
-    end
-  end
+  assign fe.cur_sid = cur_sid;
 
 endmodule

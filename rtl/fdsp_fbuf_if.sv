@@ -5,11 +5,23 @@ interface fdsp_fbuf_if;
 
   localparam int unsigned NUM_STREAMS = 2;
 
-  // Oldest packet of each stream: index 0 current, 1 target
+  // Stream that DP reads
+  logic cur_sid;
+
+  // Oldest buffered packet of each stream, by stream id
   logic [NUM_STREAMS-1:0] head_valid;
   logic [NUM_STREAMS-1:0][FETCH_BITS-1:0] head_data;
   logic [NUM_STREAMS-1:0][31:5] head_addr;
   logic [NUM_STREAMS-1:0] pop;
+
+  // Expanded packets held per stream, for the request order
+  logic [NUM_STREAMS-1:0][1:0] expanded;
+
+  // Issue cycles before the oldest pending target, 0 when it is due
+  logic [2:0] tgt_left;
+
+  // DP waited last cycle for more of the current stream
+  logic cur_starved;
 
   // Stream commands, applied at the end of the cycle
   logic redirect;
@@ -20,10 +32,14 @@ interface fdsp_fbuf_if;
   logic tgt_stop;
 
   modport fetch(
+      output cur_sid,
       output head_valid,
       output head_data,
       output head_addr,
       input pop,
+      input expanded,
+      input tgt_left,
+      input cur_starved,
       input redirect,
       input redirect_addr,
       input switch_tgt,
@@ -33,10 +49,14 @@ interface fdsp_fbuf_if;
   );
 
   modport px(
+      input cur_sid,
       input head_valid,
       input head_data,
       input head_addr,
       output pop,
+      output expanded,
+      output tgt_left,
+      output cur_starved,
       output redirect,
       output redirect_addr,
       output switch_tgt,

@@ -21,10 +21,9 @@ module fdsp_fetch
   localparam int unsigned IDX_W = 3;
   localparam int unsigned COUNT_W = 4;
   localparam int unsigned STREAMS = 2;
-  localparam int unsigned ROLE_CUR = 0;
-  localparam int unsigned ROLE_TGT = 1;
-  localparam int unsigned TGT_ENTRIES = 2;
-  localparam logic [2:0] TGT_URGENT_REQS = 3'd2;
+  localparam int unsigned RESERVED = 2;
+  localparam int unsigned TGT_PACKETS = 4;
+  localparam int unsigned TGT_COUNT_W = 3;
 
   typedef enum logic [1:0] {
     ENT_FREE  = 2'd0,
@@ -36,14 +35,14 @@ module fdsp_fetch
   // Buffer entries
   entry_state_e ent_state[ENTRIES];
   logic ent_sid[ENTRIES];
-  logic [31:5] ent_addr[ENTRIES];
   logic [FETCH_BITS-1:0] ent_data[ENTRIES];
 
-  // Streams by id, the current one being cur_sid
+  // Streams by id
   logic cur_sid;
   logic [STREAMS-1:0] strm_active;
   logic [31:5] strm_next[STREAMS];
-  logic [2:0] strm_urgent[STREAMS];
+  logic [31:5] strm_head[STREAMS];
+  logic [TGT_COUNT_W-1:0] tgt_reqs;
 
   // Per-stream order of entries, oldest first
   logic [IDX_W-1:0] ord_idx[STREAMS][ENTRIES];
@@ -57,31 +56,26 @@ module fdsp_fetch
   logic [IDX_W-1:0] out_wr;
   logic [COUNT_W-1:0] out_count;
 
-  // Request register (PG)
+  // Request register (PG) and response ready
   logic pg_valid;
   logic [31:5] pg_addr;
   logic [IDX_W-1:0] pg_idx;
+  logic rsp_ready_q;
 
   logic tgt_sid;
   logic [STREAMS-1:0] drop_sid;
-  logic cur_sid_eff;
-  logic tgt_sid_eff;
-  logic [STREAMS-1:0] act_eff;
-  logic [31:5] next_eff[STREAMS];
-  logic [2:0] urgent_eff[STREAMS];
+  logic [IDX_W-1:0] head_idx[STREAMS];
 
-  logic [COUNT_W-1:0] free_count;
   logic [COUNT_W-1:0] usable_count;
-  logic [COUNT_W-1:0] held[STREAMS];
-  logic [COUNT_W-1:0] held_eff[STREAMS];
-  logic any_free;
   logic [IDX_W-1:0] free_idx;
-
+  logic [COUNT_W-1:0] cur_ahead;
+  logic tgt_on;
+  logic tgt_due;
+  logic cur_room;
+  logic tgt_room;
+  logic cur_want;
+  logic tgt_want;
   logic pg_load;
-  logic tgt_turn;
-  logic tgt_ok;
-  logic tgt_urgent;
-  logic cur_ok;
   logic alloc;
   logic alloc_sid;
   logic [31:5] alloc_addr;
@@ -89,111 +83,105 @@ module fdsp_fetch
   logic req_fire;
   logic rsp_fire;
   logic [IDX_W-1:0] rsp_idx;
-  logic [STREAMS-1:0] sid_pop;
-  logic [IDX_W-1:0] head_idx[STREAMS];
 
-  // Port handshakes are gated by reset so nothing moves while rst_n is low
-  assign pf_req_valid = pg_valid && rst_n;
+  // Drive the ports from flops
+  assign pf_req_valid = pg_valid;
   assign pf_req_addr = pg_addr;
-  assign pf_rsp_ready = rst_n;
-  assign req_fire = pf_req_valid && pf_req_ready;
-  assign rsp_fire = pf_rsp_valid && pf_rsp_ready;
+  assign pf_rsp_ready = rsp_ready_q;
+  assign req_fire = pg_valid && pf_req_ready;
+  assign rsp_fire = pf_rsp_valid && rsp_ready_q;
   assign rsp_idx = out_idx[out_rd];
 
   assign tgt_sid = ~cur_sid;
 
-  // Count free and held entries, reusing a filled entry of a stream dropped this cycle
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rsp_ready_q <= 1'b0;
+    end else begin
+      rsp_ready_q <= 1'b1;
+    end
+  end
+
+  // Streams dropped by this cycle's commands
   always_comb begin
-    free_count = '0;
+    drop_sid = '0;
+    if (fbuf.redirect) begin
+      drop_sid = '1;
+    end else if (fbuf.switch_tgt) begin
+      drop_sid[cur_sid] = 1'b1;
+    end else if (fbuf.tgt_start || fbuf.tgt_stop) begin
+      drop_sid[tgt_sid] = 1'b1;
+    end
+  end
+
+  // Find an entry for the next request
+  // Filled entries dropped by a redirect are reused at once, so a vector request never waits for
+  // the buffer to drain.
+  always_comb begin
     usable_count = '0;
-    held[0] = '0;
-    held[1] = '0;
     free_idx = '0;
     for (int e = ENTRIES - 1; e >= 0; e--) begin
-      if (ent_state[e] == ENT_FREE) free_count = free_count + 1'b1;
-      if (ent_state[e] == ENT_FREE || (ent_state[e] == ENT_VALID && drop_sid[ent_sid[e]])) begin
+      if (ent_state[e] == ENT_FREE || (ent_state[e] == ENT_VALID && fbuf.redirect)) begin
         usable_count = usable_count + 1'b1;
         free_idx = IDX_W'(e);
       end
-      if (ent_state[e] == ENT_PEND || ent_state[e] == ENT_VALID) begin
-        held[ent_sid[e]] = held[ent_sid[e]] + 1'b1;
-      end
     end
-    any_free = usable_count != '0;
   end
 
-  // Apply this cycle's stream commands ahead of the request choice
+  // Order requests as DP will use them
   always_comb begin
-    drop_sid = '0;
-    cur_sid_eff = cur_sid;
-    act_eff = strm_active;
-    for (int s = 0; s < STREAMS; s++) begin
-      next_eff[s]   = strm_next[s];
-      urgent_eff[s] = strm_urgent[s];
-    end
+    cur_ahead = ord_count[cur_sid] + COUNT_W'(fbuf.expanded[cur_sid]);
+    tgt_on = strm_active[tgt_sid];
+    tgt_due = fbuf.tgt_left == '0;
+    cur_room = ord_count[cur_sid] < COUNT_W'(ENTRIES - RESERVED);
+    tgt_room = ord_count[tgt_sid] < COUNT_W'(ENTRIES - RESERVED);
 
-    if (fbuf.redirect) begin
-      drop_sid = '1;
-      act_eff[cur_sid] = 1'b1;
-      act_eff[tgt_sid] = 1'b0;
-      next_eff[cur_sid] = fbuf.redirect_addr;
-      urgent_eff[cur_sid] = '0;
-    end else if (fbuf.switch_tgt) begin
-      drop_sid[cur_sid] = 1'b1;
-      cur_sid_eff = tgt_sid;
-      act_eff[cur_sid] = 1'b0;
-    end else if (fbuf.tgt_start) begin
-      drop_sid[tgt_sid] = 1'b1;
-      act_eff[tgt_sid] = 1'b1;
-      next_eff[tgt_sid] = fbuf.tgt_addr;
-      urgent_eff[tgt_sid] = TGT_URGENT_REQS;
+    cur_want = strm_active[cur_sid] && cur_room &&
+        (!tgt_on || (!tgt_due && cur_ahead < COUNT_W'(fbuf.tgt_left)));
+    tgt_want = tgt_on && tgt_room && (tgt_reqs < TGT_COUNT_W'(TGT_PACKETS) || tgt_due);
+
+    // Apply this cycle's commands
+    if (fbuf.tgt_start) begin
+      cur_want = strm_active[cur_sid] && cur_room && !tgt_due &&
+          cur_ahead < COUNT_W'(fbuf.tgt_left);
+      tgt_want = 1'b1;
     end else if (fbuf.tgt_stop) begin
-      drop_sid[tgt_sid] = 1'b1;
-      act_eff[tgt_sid]  = 1'b0;
+      cur_want = strm_active[cur_sid] && cur_room;
+      tgt_want = 1'b0;
+    end
+    // A packet that spans into a fetch packet beyond the count would otherwise never be fetched
+    if (fbuf.cur_starved && ord_count[cur_sid] == '0 && cur_room) begin
+      cur_want = 1'b1;
+    end
+    if (fbuf.switch_tgt) cur_want = 1'b0;
+    if (fbuf.redirect) begin
+      cur_want = 1'b1;
+      tgt_want = 1'b0;
     end
 
-    tgt_sid_eff = ~cur_sid_eff;
-    for (int s = 0; s < STREAMS; s++) begin
-      held_eff[s] = drop_sid[s] ? '0 : held[s];
-    end
-  end
-
-  // Choose the next request: urgent target first, then current and target in turn
-  always_comb begin
     pg_load = !pg_valid || pf_req_ready;
-    tgt_ok = act_eff[tgt_sid_eff] && any_free && (held_eff[tgt_sid_eff] < COUNT_W'(TGT_ENTRIES));
-    tgt_urgent = tgt_ok && (urgent_eff[tgt_sid_eff] != '0);
-    cur_ok = act_eff[cur_sid_eff] &&
-        ((usable_count + held_eff[tgt_sid_eff]) > COUNT_W'(TGT_ENTRIES));
-    alloc = pg_load && (tgt_ok || cur_ok);
-    alloc_sid = (tgt_urgent || !cur_ok || (tgt_ok && tgt_turn)) ? tgt_sid_eff : cur_sid_eff;
-    alloc_addr = next_eff[alloc_sid];
+    alloc = pg_load && usable_count != '0 && (cur_want || tgt_want);
+    alloc_sid = cur_want ? cur_sid : tgt_sid;
+    if (fbuf.redirect) begin
+      alloc_addr = fbuf.redirect_addr;
+    end else if (!cur_want && fbuf.tgt_start) begin
+      alloc_addr = fbuf.tgt_addr;
+    end else begin
+      alloc_addr = strm_next[alloc_sid];
+    end
   end
 
-  // Map popped roles to stream ids
+  // Present the oldest packet of each stream
   always_comb begin
-    sid_pop = '0;
-    if (fbuf.pop[ROLE_CUR]) sid_pop[cur_sid] = 1'b1;
-    if (fbuf.pop[ROLE_TGT]) sid_pop[tgt_sid] = 1'b1;
     for (int s = 0; s < STREAMS; s++) begin
       head_idx[s] = ord_idx[s][ord_rd[s]];
+      fbuf.head_valid[s] = ord_count[s] != '0 && ent_state[head_idx[s]] == ENT_VALID;
+      fbuf.head_data[s] = ent_data[head_idx[s]];
+      fbuf.head_addr[s] = strm_head[s];
     end
   end
 
-  // Present the oldest packet of each role, bypassing a response that fills it now
-  always_comb begin
-    for (int r = 0; r < STREAMS; r++) begin
-      logic sid;
-      logic [IDX_W-1:0] idx;
-      logic bypass;
-      sid = (r == ROLE_CUR) ? cur_sid : tgt_sid;
-      idx = head_idx[sid];
-      bypass = rsp_fire && (rsp_idx == idx) && (ent_state[idx] == ENT_PEND);
-      fbuf.head_valid[r] = (ord_count[sid] != '0) && (ent_state[idx] == ENT_VALID || bypass);
-      fbuf.head_data[r] = bypass ? pf_rsp_data : ent_data[idx];
-      fbuf.head_addr[r] = ent_addr[idx];
-    end
-  end
+  assign fbuf.cur_sid = cur_sid;
 
   // Update entry states
   always_ff @(posedge clk) begin
@@ -210,8 +198,8 @@ module fdsp_fetch
           state = (state == ENT_PEND) ? ENT_VALID : ENT_FREE;
         end
 
-        if (sid_pop[ent_sid[e]] && head_idx[ent_sid[e]] == IDX_W'(e) &&
-            ent_state[e] != ENT_FREE && ent_state[e] != ENT_DROP) begin
+        if (fbuf.pop[ent_sid[e]] && head_idx[ent_sid[e]] == IDX_W'(e) &&
+            ent_state[e] == ENT_VALID) begin
           state = ENT_FREE;
         end
 
@@ -229,12 +217,11 @@ module fdsp_fetch
     end
   end
 
-  // Capture entry contents
+  // Capture entry tags and data
   always_ff @(posedge clk) begin
     for (int e = 0; e < ENTRIES; e++) begin
       if (alloc && free_idx == IDX_W'(e)) begin
-        ent_sid[e]  <= alloc_sid;
-        ent_addr[e] <= alloc_addr;
+        ent_sid[e] <= alloc_sid;
       end
       if (rsp_fire && rsp_idx == IDX_W'(e)) begin
         ent_data[e] <= pf_rsp_data;
@@ -249,20 +236,33 @@ module fdsp_fetch
       strm_active <= 2'b01;
       strm_next[0] <= {boot_addr, 4'd0};
       strm_next[1] <= '0;
-      strm_urgent[0] <= '0;
-      strm_urgent[1] <= '0;
+      strm_head[0] <= {boot_addr, 4'd0};
+      strm_head[1] <= '0;
+      tgt_reqs <= '0;
     end else begin
-      cur_sid <= cur_sid_eff;
-      strm_active <= act_eff;
       for (int s = 0; s < STREAMS; s++) begin
-        strm_next[s]   <= next_eff[s];
-        strm_urgent[s] <= urgent_eff[s];
+        if (fbuf.pop[s]) strm_head[s] <= strm_head[s] + 1'b1;
+        if (alloc && alloc_sid == 1'(s)) strm_next[s] <= alloc_addr + 1'b1;
       end
-      if (alloc) begin
-        strm_next[alloc_sid] <= alloc_addr + 1'b1;
-        if (alloc_sid == tgt_sid_eff && urgent_eff[alloc_sid] != '0) begin
-          strm_urgent[alloc_sid] <= urgent_eff[alloc_sid] - 1'b1;
-        end
+      if (alloc && alloc_sid == tgt_sid && tgt_reqs < TGT_COUNT_W'(TGT_PACKETS)) begin
+        tgt_reqs <= tgt_reqs + 1'b1;
+      end
+
+      if (fbuf.redirect) begin
+        strm_active[cur_sid] <= 1'b1;
+        strm_active[tgt_sid] <= 1'b0;
+        strm_head[cur_sid] <= fbuf.redirect_addr;
+        if (!alloc) strm_next[cur_sid] <= fbuf.redirect_addr;
+      end else if (fbuf.switch_tgt) begin
+        cur_sid <= tgt_sid;
+        strm_active[cur_sid] <= 1'b0;
+      end else if (fbuf.tgt_start) begin
+        strm_active[tgt_sid] <= 1'b1;
+        strm_head[tgt_sid] <= fbuf.tgt_addr;
+        if (!(alloc && alloc_sid == tgt_sid)) strm_next[tgt_sid] <= fbuf.tgt_addr;
+        tgt_reqs <= (alloc && alloc_sid == tgt_sid) ? TGT_COUNT_W'(1) : '0;
+      end else if (fbuf.tgt_stop) begin
+        strm_active[tgt_sid] <= 1'b0;
       end
     end
   end
@@ -280,7 +280,7 @@ module fdsp_fetch
         logic push;
         logic pop;
         push = alloc && (alloc_sid == 1'(s));
-        pop  = sid_pop[s] && (ord_count[s] != '0);
+        pop  = fbuf.pop[s] && (ord_count[s] != '0);
         if (drop_sid[s]) begin
           ord_rd[s] <= '0;
           ord_wr[s] <= push ? IDX_W'(1) : '0;
@@ -317,15 +317,6 @@ module fdsp_fetch
 
   always_ff @(posedge clk) begin
     if (req_fire) out_idx[out_wr] <= pg_idx;
-  end
-
-  // Alternate the current and a target past its first two packets
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      tgt_turn <= 1'b0;
-    end else if (alloc && cur_ok && tgt_ok && !tgt_urgent) begin
-      tgt_turn <= !tgt_turn;
-    end
   end
 
   // Hold the request until it is accepted

@@ -3,7 +3,8 @@
 module fdsp_fetch_checker #(
     parameter int unsigned ENTRIES = 8,
     parameter int unsigned COUNT_W = 4,
-    parameter int unsigned TGT_ENTRIES = 2
+    parameter int unsigned RESERVED = 2,
+    parameter int unsigned TGT_PACKETS = 4
 ) (
     input logic clk,
     input logic rst_n,
@@ -16,14 +17,13 @@ module fdsp_fetch_checker #(
     input logic [1:0] pop,
     input logic alloc,
     input logic alloc_to_tgt,
-    input logic [COUNT_W-1:0] free_count,
+    input logic tgt_start,
+    input logic tgt_due,
     input logic [COUNT_W-1:0] usable_count,
-    input logic [COUNT_W-1:0] held_tgt_after,
     input logic [COUNT_W-1:0] held_cur,
     input logic [COUNT_W-1:0] held_tgt,
-    input logic [COUNT_W-1:0] order_cur,
-    input logic [COUNT_W-1:0] order_tgt,
     input logic [COUNT_W-1:0] out_count,
+    input logic [2:0] tgt_reqs,
     input logic rsp_entry_waiting
 );
 
@@ -46,8 +46,8 @@ module fdsp_fetch_checker #(
   end
 
   // Port handshakes
-  a_no_request_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !pf_req_valid && !pf_rsp_ready);
+  a_quiet_after_reset_edge :
+  assert property (@(posedge clk) $past(!rst_n) |-> !pf_req_valid && !pf_rsp_ready);
 
   a_request_held :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -76,26 +76,22 @@ module fdsp_fetch_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) SHADOW_W'(out_count) == outstanding);
 
   a_occupancy_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    32'(free_count) + 32'(held_cur) + 32'(held_tgt) <= ENTRIES);
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(held_cur) + 32'(held_tgt) <= ENTRIES);
 
   a_request_needs_entry :
   assert property (@(posedge clk) disable iff (!rst_n) alloc |-> usable_count != '0);
 
-  a_order_matches_entries :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    order_cur == held_cur && order_tgt == held_tgt);
-
-  // Reservations: the target keeps two entries and never takes more
-  a_target_limit :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(held_tgt) <= TGT_ENTRIES);
-
-  a_current_leaves_target_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    alloc && !alloc_to_tgt |-> 32'(usable_count) + 32'(held_tgt_after) > TGT_ENTRIES);
-
+  // Each stream leaves the other two entries
   a_current_limit :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(held_cur) <= ENTRIES - TGT_ENTRIES);
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(held_cur) <= ENTRIES - RESERVED);
+
+  a_target_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(held_tgt) <= ENTRIES - RESERVED);
+
+  // The target gets its packet and the next three until it is due
+  a_target_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    alloc && alloc_to_tgt && !tgt_start && !tgt_due |-> 32'(tgt_reqs) < TGT_PACKETS);
 
   a_pop_valid_head :
   assert property (@(posedge clk) disable iff (!rst_n) (pop & ~head_valid) == '0);
@@ -105,7 +101,8 @@ endmodule
 bind fdsp_fetch fdsp_fetch_checker #(
     .ENTRIES(ENTRIES),
     .COUNT_W(COUNT_W),
-    .TGT_ENTRIES(TGT_ENTRIES)
+    .RESERVED(RESERVED),
+    .TGT_PACKETS(TGT_PACKETS)
 ) u_checker (
     .clk(clk),
     .rst_n(rst_n),
@@ -117,14 +114,13 @@ bind fdsp_fetch fdsp_fetch_checker #(
     .head_valid(fbuf.head_valid),
     .pop(fbuf.pop),
     .alloc(alloc),
-    .alloc_to_tgt(alloc_sid == tgt_sid_eff),
-    .free_count(free_count),
+    .alloc_to_tgt(alloc_sid != cur_sid),
+    .tgt_start(fbuf.tgt_start),
+    .tgt_due(tgt_due),
     .usable_count(usable_count),
-    .held_tgt_after(held_eff[tgt_sid_eff]),
-    .held_cur(held[cur_sid]),
-    .held_tgt(held[tgt_sid]),
-    .order_cur(ord_count[cur_sid]),
-    .order_tgt(ord_count[tgt_sid]),
+    .held_cur(ord_count[cur_sid]),
+    .held_tgt(ord_count[tgt_sid]),
     .out_count(out_count),
+    .tgt_reqs(tgt_reqs),
     .rsp_entry_waiting(ent_state[rsp_idx] == ENT_PEND || ent_state[rsp_idx] == ENT_DROP)
 );

@@ -34,7 +34,6 @@ module fdsp_operand_route
     fdsp_acc_if.route acc_m2
 );
 
-  localparam int unsigned SIDES = 2;
   localparam int unsigned WORDS = 4;
   localparam int unsigned UNITS_PER_SIDE = 4;
   localparam int unsigned NUM_PREDS = 3;

@@ -514,10 +514,11 @@ module fdsp_pipe_ctrl
     end
   end
 
-  // Request the oldest pending target
+  // Request the oldest pending target, with the packets DP builds before it
   always_comb begin
     dpctl.req_valid = 1'b0;
     dpctl.req_addr  = '0;
+    dpctl.req_left  = 3'(BQ_PUSH);
     if (ctl_s2.br_valid) begin
       dpctl.req_valid = 1'b1;
       dpctl.req_addr  = e1_target(ctl_s2.br_kind, ctl_s2.br_target, irp_q, nrp_q);
@@ -530,6 +531,7 @@ module fdsp_pipe_ctrl
       if (bq_q[i].valid) begin
         dpctl.req_valid = 1'b1;
         dpctl.req_addr  = bq_q[i].target;
+        dpctl.req_left  = 3'(i - BQ_TAKE);
       end
     end
   end

@@ -9,6 +9,7 @@ package fdsp_pkg;
   localparam int unsigned FETCH_BITS = 256;
   localparam int unsigned MAX_SLOTS = 14;
   localparam int unsigned PACKET_UNITS = 8;
+  localparam int unsigned SIDES = 2;
   localparam int unsigned DELAY_SLOTS = 5;
   localparam int unsigned BQ_DEPTH = DELAY_SLOTS;
   localparam int unsigned MAX_NOP = 8;
@@ -363,16 +364,8 @@ package fdsp_pkg;
     logic store;
   } predec_t;
 
-  // One instruction slot after expansion
-  typedef struct packed {
-    logic valid;
-    logic [31:0] instr;
-    logic pbit;
-    logic [31:0] addr;
-    predec_t pd;
-  } slot_t;
-
-  // One unit's share of an execute packet
+  // One unit's share of an execute packet, routed in DP
+  // addr and pd serve the units' own decoding until DC decodes every unit slot.
   typedef struct packed {
     logic valid;
     logic [31:0] instr;
@@ -386,6 +379,7 @@ package fdsp_pkg;
     logic [31:0] addr;
     logic [3:0] nop_count;
     cause_e cause;
+    logic [SIDES-1:0][31:0] branch_target;
     uop_t [PACKET_UNITS-1:0] uop;
   } packet_t;
 
@@ -833,6 +827,193 @@ package fdsp_pkg;
     return word;
   endfunction
   // verilator lint_on UNUSEDSIGNAL
+
+  // Expanded slot: the canonical word with the slot's p-bit in bit 0
+  typedef struct packed {
+    logic [31:0] instr;
+    logic [3:0] offset;
+  } slot_t;
+
+  // Expanded fetch packet
+  typedef struct packed {
+    logic valid;
+    logic [31:5] addr;
+    logic [3:0] count;
+    slot_t [MAX_SLOTS-1:0] slot;
+  } xpkt_t;
+
+  // Slot of a header whose layout marks no compact word
+  localparam logic [31:0] UNDEF_SLOT = {CREG_RSVD, 28'd0, 1'b1};
+
+  // What DP needs of one slot to route and check it
+  typedef struct packed {
+    logic pbit;
+    logic is_nop;
+    logic [3:0] nop_count;
+    logic side;
+    unit_e unit;
+    logic xpath;
+    logic disp_branch;
+    logic [31:0] disp;
+    logic undef;
+  } route_t;
+
+  // Register alignment of an operand of the given width
+  function automatic logic misaligned(input logic [4:0] num, input width_e width);
+    return !reg_aligned(num, width);
+  endfunction
+
+  // The unit checks below read only their own fields of the word
+  // verilator lint_off UNUSEDSIGNAL
+
+  // Undefined encodings of the .L and .S units
+  function automatic logic ls_undefined(input logic [31:0] instr, input logic x);
+    logic [7:0] op;
+    logic [4:0] dst;
+    logic [4:0] src2;
+    logic [4:0] src1;
+    logic is_s;
+
+    op = instr[F_OP_LO+:8];
+    dst = instr[F_DST_LO+:5];
+    src2 = instr[F_SRC2_LO+:5];
+    src1 = instr[F_SRC1_LO+:5];
+    is_s = unit_e'(instr[F_UNIT_LO+:2]) == UNIT_S;
+
+    // Constant and displacement formats of .S
+    if (is_s && op[2:0] >= SFMT_MVKH) return 1'b0;
+
+    if (!is_s && op == OP_NOP) begin
+      return instr[16:13] == 4'd0 || instr[16:13] > 4'(MAX_NOP) || instr[31:17] != '0 ||
+          instr[12:4] != '0 || instr[F_SIDE];
+    end
+
+    if (ls_is_scalar_op(op)) return 1'b0;
+
+    if (ls_is_lane_op(op)) begin
+      if (op[7:3] != GRP_SHLV && op[7:3] != GRP_SHRAV && op[7:3] != GRP_SHRLV &&
+          misaligned(src1, W64)) begin
+        return 1'b1;
+      end
+      return misaligned(src2, W64) || misaligned(dst, W64);
+    end
+
+    if (ls_is_pack_op(op)) begin
+      if (op == OP_MVD || op == OP_UNPKLU || op == OP_UNPKHU || op == OP_UNPKL ||
+          op == OP_UNPKH) begin
+        if (src1 != '0) return 1'b1;
+      end else if (misaligned(src1, W64)) begin
+        return 1'b1;
+      end
+      return misaligned(src2, W64) || misaligned(dst, W64);
+    end
+
+    if (op == OP_FADD2 || op == OP_FSUB2) begin
+      return misaligned(src1, W64) || misaligned(src2, W64) || misaligned(dst, W64);
+    end
+    if (op == OP_INTSP || op == OP_SPINT) return src1 != '0;
+
+    if (is_s && op == OP_BREG) return dst != '0 || src1 != '0;
+    if (is_s && (op == OP_BIRP || op == OP_BNRP)) return dst != '0 || src1 != '0 || src2 != '0 || x;
+    if (is_s && op == OP_MVCTO) return !ctl_reg_writable(dst) || src1 != '0;
+    if (is_s && op == OP_MVCFR) return !ctl_reg_defined(src2) || src1 != '0 || x;
+    return 1'b1;
+  endfunction
+
+  // Undefined encodings of the .D unit
+  function automatic logic d_undefined(input logic [31:0] instr, input logic x);
+    logic [7:0] op;
+    mem_type_e mtype;
+    logic [4:0] dst;
+
+    op = instr[F_OP_LO+:8];
+    dst = instr[F_DST_LO+:5];
+    mtype = mem_type_e'(op[5:3]);
+
+    if (op[7]) begin
+      if (op[2:0] == 3'd3 || op[2:0] == 3'd7) return 1'b1;
+      if (op[6] && (mtype == LD_BU || mtype == LD_HU)) return 1'b1;
+      if (!op[6] && x) return 1'b1;
+      return (mtype == LD_DW || mtype == LD_NDW) && misaligned(dst, W64);
+    end
+
+    case (op)
+      OP_DADD, OP_DSUB, OP_DADDK, OP_DSUBK: return x;
+      OP_DMV: return x || instr[F_SRC1_LO+:5] != '0;
+      default: return 1'b1;
+    endcase
+  endfunction
+
+  // Undefined encodings of the .M unit
+  function automatic logic m_undefined(input logic [31:0] instr, input logic x);
+    logic [4:0] dst;
+    logic [4:0] src2;
+    logic [4:0] src1;
+    width_e src1_width;
+    width_e src2_width;
+    width_e dst_width;
+
+    dst = instr[F_DST_LO+:5];
+    src2 = instr[F_SRC2_LO+:5];
+    src1 = instr[F_SRC1_LO+:5];
+    src1_width = W128;
+    src2_width = W128;
+    dst_width = W128;
+
+    case (instr[F_OP_LO+:8])
+      OP_MPY4, OP_MPYU4, OP_MPYSU4, OP_CMPY2, OP_MPY32F2, OP_MPY32UF2, OP_FCMPY: begin
+        src1_width = W64;
+        src2_width = W64;
+      end
+      // The FIR window is the whole quad that holds the even pair src2
+      OP_FIRS4, OP_FIRS4A: return misaligned(src1, W64) || src2[0] || x || misaligned(dst, W128);
+      OP_MPYR8, OP_MPYUR8, OP_MPYL8, OP_DOTP4, OP_DOTP4A, OP_CMPYR4, OP_CMPYR4C, OP_MPY32L4,
+      OP_MPY32RH4, OP_FMPY4: ;
+      OP_CMATMPY, OP_CMATMPYA: src2_width = W64;
+      OP_CMATMPYR: begin
+        src2_width = W64;
+        dst_width = W64;
+      end
+      default: return 1'b1;
+    endcase
+
+    // Only a 64-bit src2 fits the cross path
+    if (x && src2_width != W64) return 1'b1;
+    return misaligned(src1, src1_width) || misaligned(src2, src2_width) ||
+        misaligned(dst, dst_width);
+  endfunction
+
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Routing decode of one canonical word
+  function automatic route_t route_decode(input logic [31:0] instr);
+    route_t route;
+    logic [2:0] creg;
+    logic [7:0] op;
+
+    creg = instr[F_CREG_LO+:3];
+    op = instr[F_OP_LO+:8];
+
+    route = '0;
+    route.pbit = instr[0];
+    route.side = instr[F_SIDE];
+    route.unit = unit_e'(instr[F_UNIT_LO+:2]);
+    route.is_nop = route.unit == UNIT_L && op == OP_NOP;
+    route.nop_count = instr[16:13];
+    route.disp_branch = route.unit == UNIT_S && op[2:0] == SFMT_BDISP;
+    route.disp = {{10{instr[27]}}, instr[27:7], 1'b0};
+
+    // The x bit exists only in the register formats
+    route.xpath = instr[F_X] && !(route.unit == UNIT_S && op[2:0] >= SFMT_MVKH);
+
+    case (route.unit)
+      UNIT_L, UNIT_S: route.undef = ls_undefined(instr, route.xpath);
+      UNIT_D: route.undef = d_undefined(instr, route.xpath);
+      default: route.undef = m_undefined(instr, route.xpath);
+    endcase
+    if (creg == CREG_RSVD || (creg == CREG_NONE && instr[F_Z])) route.undef = 1'b1;
+    return route;
+  endfunction
 
   // Result words carried by each write port
   function automatic int unsigned wport_words(input wport_e port);
