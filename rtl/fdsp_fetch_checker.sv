@@ -47,7 +47,7 @@ module fdsp_fetch_checker #(
 
   // Port handshakes
   a_quiet_after_reset_edge :
-  assert property (@(posedge clk) $past(!rst_n) |-> !pf_req_valid && !pf_rsp_ready);
+  assert property (@(posedge clk) !rst_n |=> !pf_req_valid && !pf_rsp_ready);
 
   a_request_held :
   assert property (@(posedge clk) disable iff (!rst_n)

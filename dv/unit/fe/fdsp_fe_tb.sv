@@ -2,6 +2,7 @@
 
 module fdsp_fe_tb;
   import fdsp_pkg::*;
+  import fdsp_tb_pkg::*;
 
   localparam logic [31:9] BOOT = 23'h1;
   localparam logic [31:0] RANDOM_BASE = 32'h0000_0200;
@@ -12,8 +13,10 @@ module fdsp_fe_tb;
   localparam logic [31:0] SPAN_END = 32'h0000_A000;
   localparam int unsigned WINDOW = PACKET_UNITS;
   localparam int unsigned HANG_LIMIT = 1000;
-  localparam int unsigned DELAY_PACKETS = 6;
+  localparam int unsigned DELAY_PACKETS = 5;
   localparam int unsigned REGISTER_TARGET_CYCLES = 4;
+  localparam int unsigned REGISTER_TARGET_LEFT = 4;
+  localparam int unsigned LOOP_BASE_OFFSET = 32'h0000_0C00;
 
   typedef struct packed {
     logic [31:0] instr;
@@ -21,6 +24,14 @@ module fdsp_fe_tb;
     logic [31:0] addr;
     logic compact;
   } ref_slot_t;
+
+  // One window slot as DP reads it
+  typedef struct packed {
+    logic valid;
+    logic [31:0] instr;
+    logic pbit;
+    logic [31:0] addr;
+  } win_slot_t;
 
   logic clk;
   logic rst_n;
@@ -54,7 +65,7 @@ module fdsp_fe_tb;
       .fe(fe.fe)
   );
 
-  fdsp_fe_l1p_model u_l1p (
+  fdsp_l1p_model u_l1p (
       .clk(clk),
       .rst_n(rst_n),
       .pf_req_valid(pf_req_valid),
@@ -79,6 +90,12 @@ module fdsp_fe_tb;
   logic tgt_on;
   logic [31:0] tgt_addr;
   int unsigned tgt_countdown;
+
+  // Pointer move of the packet at the head of each window
+  logic [3:0] cur_first_count;
+  logic [3:0] tgt_first_count;
+  logic [3:0] cur_slot_ptr;
+  logic [3:0] tgt_slot_ptr;
 
   int unsigned errors;
   bit trace;
@@ -203,6 +220,19 @@ module fdsp_fe_tb;
     top = words[7];
     header = top[31:28] == 4'b1110;
     body = header ? 7 : 8;
+
+    // A header that marks no compact word gives eight undefined slots
+    if (header && top[27:21] == 7'd0) begin
+      for (int w = 0; w < 8; w++) begin
+        slot.instr = 32'hE000_0000;
+        slot.pbit = 1'b1;
+        slot.addr = {packet, 3'(w), 2'b00};
+        slot.compact = 1'b0;
+        if (3'(w) >= start[4:2]) slots.push_back(slot);
+      end
+      return;
+    end
+
     for (int w = 0; w < body; w++) begin
       if (header && top[21+w]) begin
         for (int h = 0; h < 2; h++) begin
@@ -234,8 +264,43 @@ module fdsp_fe_tb;
     end
   endfunction
 
+  // Read a stream's window from its two expanded packets, as DP does
+  task automatic read_window(input logic sid, output win_slot_t window[WINDOW],
+                             output logic [3:0] first_count, output logic [3:0] slot_ptr);
+    xpkt_t first;
+    xpkt_t second;
+    first = fe.xpkt[sid][fe.first_pos[sid]];
+    second = fe.xpkt[sid][!fe.first_pos[sid]];
+    slot_ptr = fe.slot_ptr[sid];
+    first_count = first.count;
+    if (first.valid && first.count < 4'd8) fail($sformatf("stream %0d: first packet of %0d slots", sid, first.count));
+    if (second.valid && second.count < 4'd8) fail($sformatf("stream %0d: second packet of %0d slots", sid, second.count));
+    if (first.valid && slot_ptr > first.count) fail($sformatf("stream %0d: pointer %0d past %0d slots", sid, slot_ptr, first.count));
+    for (int k = 0; k < WINDOW; k++) begin
+      int unsigned index;
+      slot_t slot;
+      logic [31:5] packet;
+      index = int'(slot_ptr) + k;
+      window[k] = '0;
+      if (!first.valid) continue;
+      if (index < first.count) begin
+        slot = first.slot[index];
+        packet = first.addr;
+      end else if (second.valid) begin
+        slot = second.slot[index-first.count];
+        packet = second.addr;
+      end else begin
+        continue;
+      end
+      window[k].valid = 1'b1;
+      window[k].instr = slot.instr;
+      window[k].pbit = slot.instr[0];
+      window[k].addr = {packet, slot.offset, 1'b0};
+    end
+  endtask
+
   // Check a window against its reference and count its valid prefix
-  task automatic check_window(input string name, input slot_t window[WINDOW], input logic live,
+  task automatic check_window(input string name, input win_slot_t window[WINDOW], input logic live,
                               input logic [31:0] ptr, ref ref_slot_t slots[$],
                               output int unsigned count);
     logic ended;
@@ -243,6 +308,7 @@ module fdsp_fe_tb;
     ended = 1'b0;
     if (live) ref_stream(ptr, slots);
     for (int i = 0; i < WINDOW; i++) begin
+      logic [31:0] expected;
       if (!window[i].valid) begin
         ended = 1'b1;
       end else if (ended) begin
@@ -251,46 +317,24 @@ module fdsp_fe_tb;
         fail($sformatf("%s slot %0d valid with no stream", name, i));
       end else begin
         count++;
-        if (window[i].addr != slots[i].addr || window[i].instr != slots[i].instr ||
-            window[i].pbit != slots[i].pbit) begin
+        expected = {slots[i].instr[31:1], slots[i].pbit};
+        if (window[i].addr != slots[i].addr || window[i].instr != expected) begin
           fail($sformatf(
-               "%s slot %0d: got %h %h p%0d, expected %h %h p%0d",
+               "%s slot %0d: got %h %h, expected %h %h",
                name,
                i,
                window[i].addr,
                window[i].instr,
-               window[i].pbit,
                slots[i].addr,
-               slots[i].instr,
-               slots[i].pbit
+               expected
                ));
         end
-        check_predecode(name, i, window[i]);
-      end
-    end
-  endtask
-
-  // Spot-check pre-decode fields that follow directly from the encoding
-  task automatic check_predecode(input string name, input int i, input slot_t slot);
-    logic [31:0] instr;
-    instr = slot.instr;
-    if (slot.pd.unit != unit_e'(instr[3:2]) || slot.pd.side != instr[1]) begin
-      fail($sformatf("%s slot %0d: unit or side does not match %h", name, i, instr));
-    end
-    if (instr[3:2] == 2'd1 && instr[6:4] == 3'd7) begin
-      if (slot.pd.branch != BRK_DISP || slot.pd.disp != {{10{instr[27]}}, instr[27:7], 1'b0}) begin
-        fail($sformatf("%s slot %0d: branch displacement of %h", name, i, instr));
-      end
-    end
-    if (instr[3:2] == 2'd0 && instr[11:4] == 8'h00) begin
-      if (!slot.pd.is_nop || slot.pd.nop_count != instr[16:13]) begin
-        fail($sformatf("%s slot %0d: NOP of %h", name, i, instr));
       end
     end
   endtask
 
   // Length of the complete packet at the head of a window, 0 if none
-  function automatic int unsigned packet_length(input slot_t window[WINDOW],
+  function automatic int unsigned packet_length(input win_slot_t window[WINDOW],
                                                 input int unsigned count);
     for (int i = 0; i < WINDOW; i++) begin
       if (i >= count) return 0;
@@ -299,37 +343,44 @@ module fdsp_fe_tb;
     return WINDOW;
   endfunction
 
-  slot_t cur_window[WINDOW];
-  slot_t tgt_window[WINDOW];
+  win_slot_t cur_window[WINDOW];
+  win_slot_t tgt_window[WINDOW];
 
   // Check both windows in the current cycle
   task automatic check_windows();
-    for (int i = 0; i < WINDOW; i++) begin
-      cur_window[i] = fe.cur_slot[i];
-      tgt_window[i] = fe.tgt_slot[i];
-    end
+    read_window(fe.cur_sid, cur_window, cur_first_count, cur_slot_ptr);
+    read_window(!fe.cur_sid, tgt_window, tgt_first_count, tgt_slot_ptr);
     check_window("cur", cur_window, 1'b1, cur_ptr, cur_ref, cur_valid);
     check_window("tgt", tgt_window, tgt_live, tgt_ptr, tgt_ref, tgt_valid);
   endtask
 
   // Drive one cycle of DP requests and advance the reference
   task automatic drive(input int unsigned take_count, input logic take_tgt, input logic redirect,
-                       input logic [31:0] redirect_addr);
+                       input logic [31:0] redirect_addr, input logic starved = 1'b0);
+    int unsigned end_index;
+    logic [3:0] first_count;
     if (trace) begin
       $display(
-          "cycle %0d: cur %h (%0d valid) tgt %0d %h (%0d valid) take %0d tgt %0d redirect %0d %h",
-          cycle, cur_ptr, cur_valid, tgt_live, tgt_ptr, tgt_valid, take_count, take_tgt, redirect,
-          redirect_addr);
+          "cycle %0d: cur %h (%0d valid) tgt %0d %h (%0d valid, %0d left) take %0d tgt %0d redirect %0d %h",
+          cycle, cur_ptr, cur_valid, tgt_live, tgt_ptr, tgt_valid, tgt_countdown, take_count,
+          take_tgt, redirect, redirect_addr);
     end
+    end_index = take_tgt ? int'(tgt_slot_ptr) + take_count : int'(cur_slot_ptr) + take_count;
+    first_count = take_tgt ? tgt_first_count : cur_first_count;
     fe.take = take_count != 0;
     fe.take_tgt = take_tgt;
-    fe.take_count = 4'(take_count);
+    fe.take_retire = end_index >= first_count;
+    fe.take_ptr = 4'(end_index >= first_count ? end_index - first_count : end_index);
+    fe.starved_cur = starved;
     fe.redirect = redirect;
     fe.redirect_addr = redirect_addr;
-    fe.tgt_req_valid = tgt_on;
+    // A redirect clears the branch queue
+    fe.tgt_req_valid = tgt_on && !redirect;
     fe.tgt_req_addr = tgt_addr;
+    fe.tgt_req_left = 3'(tgt_countdown > 7 ? 7 : tgt_countdown);
 
     if (redirect) begin
+      tgt_on   = 1'b0;
       cur_ptr  = redirect_addr;
       tgt_live = 1'b0;
       redirects++;
@@ -355,8 +406,8 @@ module fdsp_fe_tb;
     if (idle_cycles > HANG_LIMIT) $fatal(1, "no packet taken for %0d cycles", HANG_LIMIT);
   endtask
 
-  task automatic idle();
-    drive(0, 1'b0, 1'b0, 32'd0);
+  task automatic idle(input logic starved = 1'b0);
+    drive(0, 1'b0, 1'b0, 32'd0, starved);
   endtask
 
   // Pick a branch target, sometimes a high compact half
@@ -381,6 +432,7 @@ module fdsp_fe_tb;
         top = $urandom();
         top[31:28] = 4'b1110;
         if (!chance(10)) top[1:0] = 2'b00;
+        if (chance(5)) top[27:21] = 7'd0;
         for (int w = 0; w < 7; w++) begin
           logic [31:0] word;
           word = $urandom();
@@ -438,10 +490,14 @@ module fdsp_fe_tb;
   task automatic apply_reset(input int unsigned cycles);
     rst_n = 1'b0;
     tgt_on = 1'b0;
+    tgt_countdown = 0;
     fe.tgt_req_valid = 1'b0;
+    fe.tgt_req_left = '0;
     fe.take = 1'b0;
     fe.take_tgt = 1'b0;
-    fe.take_count = '0;
+    fe.take_retire = 1'b0;
+    fe.take_ptr = '0;
+    fe.starved_cur = 1'b0;
     fe.redirect = 1'b0;
     fe.redirect_addr = '0;
     fe.tgt_req_addr = '0;
@@ -474,13 +530,41 @@ module fdsp_fe_tb;
         taken++;
       end else begin
         if (taken != 0) stalls++;
-        idle();
+        idle(1'b1);
       end
     end
     $display("phase %s: %0d packets, %0d fetch stall cycles after the first", name, taken, stalls);
     if (stalls != 0)
       fail($sformatf("%s: %0d fetch stall cycles with zero-wait memory", name, stalls));
     stall_count += stalls;
+  endtask
+
+  // Take the current stream's packet or, when its branch is due, the target's
+  task automatic consume(output logic took, output logic stalled);
+    int unsigned length;
+    took = 1'b0;
+    stalled = 1'b0;
+    if (tgt_on && tgt_countdown == 0) begin
+      length = packet_length(tgt_window, tgt_valid);
+      if (length != 0) begin
+        tgt_on = 1'b0;
+        drive(length, 1'b1, 1'b0, 32'd0);
+        took = 1'b1;
+      end else begin
+        stalled = 1'b1;
+        idle();
+      end
+    end else begin
+      length = packet_length(cur_window, cur_valid);
+      if (length != 0) begin
+        drive(length, 1'b0, 1'b0, 32'd0);
+        if (tgt_on) tgt_countdown--;
+        took = 1'b1;
+      end else begin
+        stalled = 1'b1;
+        idle(1'b1);
+      end
+    end
   endtask
 
   // Branch with five full delay slots and count the cycles without a packet
@@ -490,45 +574,33 @@ module fdsp_fe_tb;
     stalls = 0;
     for (int unsigned round = 0; round < rounds; round++) begin
       int unsigned taken;
-      int unsigned since_branch;
+      logic branch_in_dc;
       taken = 0;
-      since_branch = 0;
+      branch_in_dc = 1'b0;
       @(negedge clk);
       cycle++;
       check_windows();
       drive(0, 1'b0, 1'b1, start + 32'(256 * round));
       while (taken < DELAY_PACKETS + 28) begin
-        int unsigned length;
+        logic took;
+        logic stalled;
         @(negedge clk);
         cycle++;
         check_windows();
-        if (taken == 20 && !tgt_on && since_branch == 0) begin
-          tgt_on   = 1'b1;
+        // The branch is taken as packet 20 and requests its target from DC
+        if (branch_in_dc) begin
+          tgt_on = 1'b1;
           tgt_addr = target + 32'(256 * round);
+          tgt_countdown = DELAY_PACKETS;
           if (tgt_addr[1]) compact_targets++;
+          branch_in_dc = 1'b0;
         end
-        if (tgt_on && since_branch == DELAY_PACKETS) begin
-          length = packet_length(tgt_window, tgt_valid);
-          if (length != 0) begin
-            drive(length, 1'b1, 1'b0, 32'd0);
-            tgt_on = 1'b0;
-            taken++;
-            since_branch++;
-          end else begin
-            stalls++;
-            idle();
-          end
-        end else begin
-          length = packet_length(cur_window, cur_valid);
-          if (length != 0) begin
-            drive(length, 1'b0, 1'b0, 32'd0);
-            taken++;
-            if (tgt_on) since_branch++;
-          end else begin
-            if (taken > 4) stalls++;
-            idle();
-          end
+        consume(took, stalled);
+        if (took) begin
+          taken++;
+          if (taken == 20) branch_in_dc = 1'b1;
         end
+        if (stalled && taken > 4) stalls++;
       end
     end
     $display("phase %s: %0d branches, %0d fetch stall cycles", name, rounds, stalls);
@@ -536,6 +608,44 @@ module fdsp_fe_tb;
       fail($sformatf(
            "%s: %0d fetch stall cycles with zero-wait memory, %0d allowed", name, stalls, allowed));
     end
+    stall_count += stalls;
+  endtask
+
+  // Loop of full fetch packets with the branch in the first
+  task automatic run_loop(input string name, input logic [31:0] start, input int unsigned length,
+                          input int unsigned iterations);
+    int unsigned stalls;
+    int unsigned taken;
+    logic branch_in_dc;
+    stalls = 0;
+    taken = 0;
+    branch_in_dc = 1'b0;
+    @(negedge clk);
+    cycle++;
+    check_windows();
+    drive(0, 1'b0, 1'b1, start);
+    while (taken < length * iterations) begin
+      logic took;
+      logic stalled;
+      @(negedge clk);
+      cycle++;
+      check_windows();
+      if (branch_in_dc) begin
+        tgt_on = 1'b1;
+        tgt_addr = start;
+        tgt_countdown = length - 1;
+        branch_in_dc = 1'b0;
+      end
+      consume(took, stalled);
+      if (took) begin
+        if (taken % length == 0) branch_in_dc = 1'b1;
+        taken++;
+      end
+      if (stalled && taken > length) stalls++;
+    end
+    $display("phase %s: %0d iterations of %0d packets, %0d fetch stall cycles after the first",
+             name, iterations, length, stalls);
+    if (stalls != 0) fail($sformatf("%s: %0d fetch stall cycles with zero-wait memory", name, stalls));
     stall_count += stalls;
   endtask
 
@@ -553,8 +663,9 @@ module fdsp_fe_tb;
     @(negedge clk);
     cycle++;
     check_windows();
-    tgt_on   = 1'b1;
+    tgt_on = 1'b1;
     tgt_addr = target;
+    tgt_countdown = REGISTER_TARGET_LEFT;
     idle();
     for (int unsigned wait_cycles = 1; wait_cycles <= REGISTER_TARGET_CYCLES; wait_cycles++) begin
       @(negedge clk);
@@ -611,8 +722,8 @@ module fdsp_fe_tb;
         length = packet_length(tgt_window, tgt_valid);
         if (length != 0 && chance(85)) begin
           if (chance(20)) length = draw(1, tgt_valid);
-          drive(length, 1'b1, 1'b0, 32'd0);
           tgt_on = 1'b0;
+          drive(length, 1'b1, 1'b0, 32'd0);
         end else begin
           idle();
         end
@@ -625,7 +736,7 @@ module fdsp_fe_tb;
         drive(length, 1'b0, 1'b0, 32'd0);
         if (tgt_on) tgt_countdown--;
       end else begin
-        idle();
+        idle(length == 0);
       end
 
       if (near_end(cur_ptr)) begin
@@ -657,7 +768,7 @@ module fdsp_fe_tb;
     fill_plain(PLAIN_BASE, PLAIN_END);
     fill_span(SPAN_BASE, SPAN_END);
 
-    u_l1p.random_waits = 1'b0;
+    u_l1p.configure(seed, WAIT_ZERO);
     apply_reset(4);
 
     run_streaming("plain", PLAIN_BASE, 100);
@@ -665,15 +776,18 @@ module fdsp_fe_tb;
     if (spanning_packets == 0) fail("no execute packet spanned two fetch packets");
     run_switch("switch span to compact slot", SPAN_BASE + 32'h200, SPAN_BASE + 32'h40 + 32'd14, 4,
                0);
-    // Only +strict_switch holds a full-rate target to zero stall cycles, otherwise the count is reported
-    run_switch("switch span to plain", SPAN_BASE + 32'h200, PLAIN_BASE + 32'h800, 4,
-               strict_switch ? 0 : 1000);
-    // Full-rate delay slots lose a cycle to every target fetch, so this is reported only
-    run_switch("switch plain to plain", PLAIN_BASE + 32'h200, PLAIN_BASE + 32'h1000, 4, 1000);
+    run_switch("switch span to plain", SPAN_BASE + 32'h200, PLAIN_BASE + 32'h800, 4, 0);
+    run_switch("switch plain to plain", PLAIN_BASE + 32'h200, PLAIN_BASE + 32'h1000, 4, 0);
+    // Loops of six or more full fetch packets switch at no cost
+    for (int unsigned length = 6; length <= (strict_switch ? 12 : 8); length++) begin
+      run_loop($sformatf("loop of %0d plain packets", length),
+               PLAIN_BASE + LOOP_BASE_OFFSET + 32'(length * 32'h100), length,
+               strict_switch ? 40 : 12);
+    end
     run_late_target(PLAIN_BASE + 32'h400, PLAIN_BASE + 32'h1000);
 
     $display("phase random: %0d cycles with random waits", random_cycles);
-    u_l1p.random_waits = 1'b1;
+    u_l1p.configure(seed, WAIT_RANDOM);
     @(negedge clk);
     check_windows();
     drive(0, 1'b0, 1'b1, RANDOM_BASE);

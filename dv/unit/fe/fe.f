@@ -4,5 +4,6 @@
 ../../../rtl/fdsp_fetch.sv
 ../../../rtl/fdsp_expand.sv
 ../../../rtl/fdsp_fetch_checker.sv
-fdsp_fe_l1p_model.sv
+../../tb/fdsp_tb_pkg.sv
+../../tb/fdsp_l1p_model.sv
 fdsp_fe_tb.sv
