@@ -175,14 +175,23 @@ module fdsp_ctrl_tb;
     return nop(1);
   endfunction
 
-  function automatic slot_t make_slot(input logic [31:0] addr, input logic valid);
-    slot_t slot;
-    slot.valid = valid;
-    slot.instr = fetch_word(addr);
-    slot.pbit = slot.instr[0];
-    slot.addr = addr;
-    slot.pd = predecode(slot.instr);
-    return slot;
+  // One fetch packet of eight 32-bit slots
+  function automatic xpkt_t make_packet(input logic [31:5] addr, input logic valid);
+    xpkt_t packet;
+    packet = '0;
+    packet.valid = valid;
+    packet.addr = addr;
+    packet.count = 4'd8;
+    for (int j = 0; j < 8; j++) begin
+      packet.slot[j].instr = fetch_word({addr, 3'(j), 2'b00});
+      packet.slot[j].offset = {3'(j), 1'b0};
+    end
+    return packet;
+  endfunction
+
+  // Window position of the next slot after a take, as a word address
+  function automatic logic [31:0] taken_to(input logic [31:0] ptr);
+    return {ptr[31:5] + 27'(fe.take_retire), 5'd0} + {26'd0, fe.take_ptr, 2'b00};
   endfunction
 
   // Assemble one execute packet at asm_pc
@@ -212,12 +221,18 @@ module fdsp_ctrl_tb;
     emit(words);
   endtask
 
-  // Scripted front end
+  // Scripted front end: the current stream as stream 0, the target as stream 1, each as
+  // the fetch packet at its pointer and the next, present as far as the slots available reach
   always_comb begin
-    for (int i = 0; i < PACKET_UNITS; i++) begin
-      fe.cur_slot[i] = make_slot(cur_ptr + 32'(4 * i), 32'(i) < cur_avail);
-      fe.tgt_slot[i] = make_slot(tgt_addr + 32'(4 * i), tgt_active && 32'(i) < tgt_avail);
-    end
+    fe.cur_sid = 1'b0;
+    fe.first_pos = '0;
+    fe.slot_ptr[0] = {1'b0, cur_ptr[4:2]};
+    fe.slot_ptr[1] = {1'b0, tgt_addr[4:2]};
+    fe.xpkt[0][0] = make_packet(cur_ptr[31:5], cur_avail != 0);
+    fe.xpkt[0][1] = make_packet(cur_ptr[31:5] + 1'b1, cur_avail > 32'(8 - cur_ptr[4:2]));
+    fe.xpkt[1][0] = make_packet(tgt_addr[31:5], tgt_active && tgt_avail != 0);
+    fe.xpkt[1][1] = make_packet(tgt_addr[31:5] + 1'b1,
+                                tgt_active && tgt_avail > 32'(8 - tgt_addr[4:2]));
   end
 
   function automatic int unsigned refill(input int unsigned avail);
@@ -240,13 +255,13 @@ module fdsp_ctrl_tb;
       tgt_active <= 1'b0;
     end else begin
       if (fe.take && fe.take_tgt) begin
-        cur_ptr <= tgt_addr + 32'(4 * fe.take_count);
-        cur_avail <= refill(tgt_avail - 32'(fe.take_count));
+        cur_ptr <= taken_to(tgt_addr);
+        cur_avail <= refill(tgt_avail - ((taken_to(tgt_addr) - tgt_addr) >> 2));
         tgt_active <= 1'b0;
       end else begin
         if (fe.take) begin
-          cur_ptr   <= cur_ptr + 32'(4 * fe.take_count);
-          cur_avail <= refill(cur_avail - 32'(fe.take_count));
+          cur_ptr   <= taken_to(cur_ptr);
+          cur_avail <= refill(cur_avail - ((taken_to(cur_ptr) - cur_ptr) >> 2));
         end else begin
           cur_avail <= refill(cur_avail);
         end
