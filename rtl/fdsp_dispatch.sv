@@ -24,6 +24,7 @@ module fdsp_dispatch
   xpkt_t second;
   // verilator lint_on UNUSEDSIGNAL
   logic [SLOT_W-1:0] ptr;
+  slot_t [2**SLOT_W-1:0] first_slots;
 
   slot_t [WINDOW-1:0] window;
   logic [WINDOW-1:0] present;
@@ -63,7 +64,10 @@ module fdsp_dispatch
   assign ptr = fe.slot_ptr[sid];
 
   // Read the window at the slot pointer
+  // The first packet's slots are padded to a power of two so that no read passes the end.
   always_comb begin
+    first_slots = '0;
+    first_slots[MAX_SLOTS-1:0] = first.slot;
     for (int k = 0; k < WINDOW; k++) begin
       logic [INDEX_W-1:0] index;
       logic [2:0] beyond;
@@ -71,7 +75,7 @@ module fdsp_dispatch
       index = INDEX_W'(ptr) + INDEX_W'(k);
       beyond = 3'(index - INDEX_W'(first.count));
       in_first = index < INDEX_W'(first.count);
-      window[k] = in_first ? first.slot[index[SLOT_W-1:0]] : second.slot[beyond];
+      window[k] = in_first ? first_slots[index[SLOT_W-1:0]] : second.slot[beyond];
       present[k] = first.valid && (in_first || second.valid);
       slot_addr[k] = {in_first ? first.addr : second.addr, window[k].offset, 1'b0};
       route[k] = route_decode(window[k].instr);
