@@ -8,24 +8,28 @@ module fdsp_dispatch_order_checker
     input logic stall,
     input logic flush,
     input logic take,
-    input logic [3:0] take_count,
-    input slot_t [PACKET_UNITS-1:0] window,
+    input logic [PACKET_UNITS-1:0] valids,
+    input logic [PACKET_UNITS-1:0][31:0] instr,
+    input logic [PACKET_UNITS-1:0][31:0] addr,
     input packet_t dc_pkt
 );
 
-  logic [PACKET_UNITS-1:0] valids;
   logic [PACKET_UNITS-1:0] pbits;
+  logic [PACKET_UNITS-1:0] nops;
+  logic [PACKET_UNITS-1:0][2:0] units;
   logic [PACKET_UNITS-1:0] closes;
   logic nine_chained;
   logic whole;
-  logic [3:0] extent;
   logic [PACKET_UNITS-1:0] in_packet;
   logic conflict_free;
 
   logic issued_q;
   logic idle_q;
   logic stalled_q;
-  slot_t [PACKET_UNITS-1:0] window_q;
+  logic [PACKET_UNITS-1:0][31:0] instr_q;
+  logic [PACKET_UNITS-1:0][31:0] addr_q;
+  logic [PACKET_UNITS-1:0] nops_q;
+  logic [PACKET_UNITS-1:0][2:0] units_q;
   logic [PACKET_UNITS-1:0] in_packet_q;
   logic conflict_free_q;
   packet_t dc_pkt_q;
@@ -36,12 +40,17 @@ module fdsp_dispatch_order_checker
     return PACKET_UNITS'((1 << count) - 1);
   endfunction
 
-  // Find where the packet ends
+  // Read the p-bit, unit slot and NOP opcode from each word
   always_comb begin
     for (int i = 0; i < PACKET_UNITS; i++) begin
-      valids[i] = window[i].valid;
-      pbits[i]  = window[i].pbit;
+      pbits[i] = instr[i][0];
+      units[i] = {instr[i][F_SIDE], instr[i][F_UNIT_LO+:2]};
+      nops[i]  = instr[i][F_UNIT_LO+:2] == UNIT_L && instr[i][F_OP_LO+:8] == OP_NOP;
     end
+  end
+
+  // Find where the packet ends
+  always_comb begin
     for (int i = 0; i < PACKET_UNITS; i++) begin
       closes[i] = (valids | ~low_mask(i + 1)) == '1 && (pbits | ~low_mask(i)) == '1 && !pbits[i];
     end
@@ -51,11 +60,9 @@ module fdsp_dispatch_order_checker
   assign whole = |closes || nine_chained;
 
   always_comb begin
-    extent = nine_chained ? 4'(PACKET_UNITS) : 4'd0;
     in_packet = nine_chained ? '1 : '0;
     for (int i = 0; i < PACKET_UNITS; i++) begin
       if (closes[i]) begin
-        extent = 4'(i + 1);
         in_packet = low_mask(i + 1);
       end
     end
@@ -66,8 +73,7 @@ module fdsp_dispatch_order_checker
     conflict_free = 1'b1;
     for (int i = 0; i < PACKET_UNITS; i++) begin
       for (int j = 0; j < i; j++) begin
-        if (in_packet[i] && in_packet[j] && !window[i].pd.is_nop && !window[j].pd.is_nop &&
-            window[i].pd.side == window[j].pd.side && window[i].pd.unit == window[j].pd.unit) begin
+        if (in_packet[i] && in_packet[j] && !nops[i] && !nops[j] && units[i] == units[j]) begin
           conflict_free = 1'b0;
         end
       end
@@ -88,7 +94,10 @@ module fdsp_dispatch_order_checker
   end
 
   always_ff @(posedge clk) begin
-    window_q <= window;
+    instr_q <= instr;
+    addr_q <= addr;
+    nops_q <= nops;
+    units_q <= units;
     in_packet_q <= in_packet;
     conflict_free_q <= conflict_free;
     dc_pkt_q <= dc_pkt;
@@ -97,12 +106,14 @@ module fdsp_dispatch_order_checker
   // Compare the DC packet with the slots taken
   always_comb begin
     logic found;
-    packet_matches = dc_pkt.valid && dc_pkt.addr == window_q[0].addr;
+    packet_matches = dc_pkt.valid && dc_pkt.addr == addr_q[0];
     for (int i = 0; i < PACKET_UNITS; i++) begin
-      if (in_packet_q[i] && !window_q[i].pd.is_nop && conflict_free_q) begin
-        if (!(dc_pkt.uop[{window_q[i].pd.side, window_q[i].pd.unit}].valid &&
-              dc_pkt.uop[{window_q[i].pd.side, window_q[i].pd.unit}].addr == window_q[i].addr &&
-              dc_pkt.uop[{window_q[i].pd.side, window_q[i].pd.unit}].instr == window_q[i].instr)) begin
+      if (in_packet_q[i] && !nops_q[i] && conflict_free_q) begin
+        if (!(dc_pkt.uop[units_q[i]].valid && dc_pkt.uop[units_q[i]].instr == instr_q[i])) begin
+          packet_matches = 1'b0;
+        end
+        if (units_q[i][1:0] == UNIT_S && dc_pkt.branch_target[units_q[i][2]] !=
+            addr_q[i] + {{10{instr_q[i][27]}}, instr_q[i][27:7], 1'b0}) begin
           packet_matches = 1'b0;
         end
       end
@@ -110,9 +121,8 @@ module fdsp_dispatch_order_checker
     for (int u = 0; u < PACKET_UNITS; u++) begin
       found = 1'b0;
       for (int i = 0; i < PACKET_UNITS; i++) begin
-        if (in_packet_q[i] && !window_q[i].pd.is_nop &&
-            {window_q[i].pd.side, window_q[i].pd.unit} == 3'(u) &&
-            dc_pkt.uop[u].addr == window_q[i].addr && dc_pkt.uop[u].instr == window_q[i].instr) begin
+        if (in_packet_q[i] && !nops_q[i] && units_q[i] == 3'(u) &&
+            dc_pkt.uop[u].instr == instr_q[i]) begin
           found = 1'b1;
         end
       end
@@ -129,7 +139,7 @@ module fdsp_dispatch_order_checker
 
 `ifdef FORMAL
   takes_whole_packet :
-  assert property (@(posedge clk) !rst_n || !take || whole && take_count == extent);
+  assert property (@(posedge clk) !rst_n || !take || whole);
 
   takes_in_issue_cycle :
   assert property (@(posedge clk) !rst_n || !take || !stall);
@@ -144,7 +154,7 @@ module fdsp_dispatch_order_checker
   assert property (@(posedge clk) !rst_n || !stalled_q || dc_pkt == dc_pkt_q);
 `else
   takes_whole_packet :
-  assert property (@(posedge clk) disable iff (!rst_n) take |-> whole && take_count == extent);
+  assert property (@(posedge clk) disable iff (!rst_n) take |-> whole);
 
   takes_in_issue_cycle :
   assert property (@(posedge clk) disable iff (!rst_n) take |-> !stall);

@@ -6,8 +6,9 @@ bind fdsp_dispatch fdsp_dispatch_order_checker u_order_checker (
     .stall(issue.stall),
     .flush(dpctl.flush),
     .take(fe.take),
-    .take_count(fe.take_count),
-    .window(dpctl.tgt_due ? fe.tgt_slot : fe.cur_slot),
+    .valids(present),
+    .instr(window_word),
+    .addr(slot_addr),
     .dc_pkt(issue.dc_pkt)
 );
 

@@ -27,6 +27,7 @@ module fdsp_dispatch
   slot_t [2**SLOT_W-1:0] first_slots;
 
   slot_t [WINDOW-1:0] window;
+  logic [WINDOW-1:0][31:0] window_word;
   logic [WINDOW-1:0] present;
   logic [WINDOW-1:0][31:0] slot_addr;
   route_t [WINDOW-1:0] route;
@@ -78,7 +79,8 @@ module fdsp_dispatch
       window[k] = in_first ? first_slots[index[SLOT_W-1:0]] : second.slot[beyond];
       present[k] = first.valid && (in_first || second.valid);
       slot_addr[k] = {in_first ? first.addr : second.addr, window[k].offset, 1'b0};
-      route[k] = route_decode(window[k].instr);
+      window_word[k] = window[k].instr;
+      route[k] = route_decode(window_word[k]);
     end
   end
 
@@ -156,9 +158,9 @@ module fdsp_dispatch
     for (int i = WINDOW - 1; i >= 0; i--) begin
       if (is_instr[i]) begin
         packet.uop[unit_slot[i]].valid = 1'b1;
-        packet.uop[unit_slot[i]].instr = window[i].instr;
+        packet.uop[unit_slot[i]].instr = window_word[i];
         packet.uop[unit_slot[i]].addr = slot_addr[i];
-        packet.uop[unit_slot[i]].pd = predecode(window[i].instr);
+        packet.uop[unit_slot[i]].pd = predecode(window_word[i]);
         if (route[i].unit == UNIT_S) packet.branch_target[route[i].side] = slot_target[i];
       end
       if (is_nop[i]) packet.nop_count = route[i].nop_count;
