@@ -247,6 +247,10 @@ package fdsp_tests_pkg;
   `include "fdsp_test_circular.svh"
   `include "fdsp_test_kernels.svh"
   `include "fdsp_test_irq.svh"
+  `include "fdsp_test_flags.svh"
+  `include "fdsp_test_mwrap.svh"
+  `include "fdsp_test_fe.svh"
+  `include "fdsp_test_select_fe.svh"
   `include "fdsp_test_cover.svh"
 
   // Select an interrupt test by name
@@ -461,6 +465,7 @@ package fdsp_tests_pkg;
       end
       default: test = create_irq_test(name, seed);
     endcase
+    if (test == null) test = create_fe_flag_test(name, seed);
     return test;
   endfunction
 
