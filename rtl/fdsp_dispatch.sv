@@ -163,7 +163,8 @@ module fdsp_dispatch
         packet.uop[unit_slot[i]].pd = predecode(window_word[i]);
         if (route[i].unit == UNIT_S) packet.branch_target[route[i].side] = slot_target[i];
       end
-      if (is_nop[i]) packet.nop_count = route[i].nop_count;
+      // An undefined NOP count could read as a continuation, so it is left out
+      if (is_nop[i] && !route[i].undef) packet.nop_count = route[i].nop_count;
     end
   end
 
