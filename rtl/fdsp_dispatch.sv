@@ -117,7 +117,7 @@ module fdsp_dispatch
       is_instr[i] = member[i] && !route[i].is_nop;
       reads_cross[i] = is_instr[i] && route[i].xpath;
       unit_slot[i] = {route[i].side, route[i].unit};
-      slot_target[i] = slot_addr[i] + route[i].disp;
+      slot_target[i] = add_prefix(slot_addr[i], route[i].disp);
     end
   end
 

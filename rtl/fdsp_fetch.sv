@@ -79,6 +79,8 @@ module fdsp_fetch
   logic alloc;
   logic alloc_sid;
   logic [31:5] alloc_addr;
+  logic [31:5] alloc_next;
+  logic [31:5] strm_next_plus[STREAMS];
 
   logic req_fire;
   logic rsp_fire;
@@ -150,10 +152,9 @@ module fdsp_fetch
       tgt_want = 1'b0;
     end
     // A packet that spans into a fetch packet beyond the count would otherwise never be fetched
-    if (fbuf.cur_starved && ord_count[cur_sid] == '0 && cur_room) begin
+    if (fbuf.cur_starved && ord_count[cur_sid] == '0 && cur_room && !(tgt_on && tgt_due)) begin
       cur_want = 1'b1;
     end
-    if (fbuf.switch_tgt) cur_want = 1'b0;
     if (fbuf.redirect) begin
       cur_want = 1'b1;
       tgt_want = 1'b0;
@@ -162,12 +163,23 @@ module fdsp_fetch
     pg_load = !pg_valid || pf_req_ready;
     alloc = pg_load && usable_count != '0 && (cur_want || tgt_want);
     alloc_sid = cur_want ? cur_sid : tgt_sid;
+
+    // Select the following address from increments formed beside the choice
     if (fbuf.redirect) begin
       alloc_addr = fbuf.redirect_addr;
+      alloc_next = fbuf.redirect_addr + 1'b1;
     end else if (!cur_want && fbuf.tgt_start) begin
       alloc_addr = fbuf.tgt_addr;
+      alloc_next = fbuf.tgt_addr + 1'b1;
     end else begin
       alloc_addr = strm_next[alloc_sid];
+      alloc_next = strm_next_plus[alloc_sid];
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < STREAMS; s++) begin
+      strm_next_plus[s] = strm_next[s] + 1'b1;
     end
   end
 
@@ -242,7 +254,7 @@ module fdsp_fetch
     end else begin
       for (int s = 0; s < STREAMS; s++) begin
         if (fbuf.pop[s]) strm_head[s] <= strm_head[s] + 1'b1;
-        if (alloc && alloc_sid == 1'(s)) strm_next[s] <= alloc_addr + 1'b1;
+        if (alloc && alloc_sid == 1'(s)) strm_next[s] <= alloc_next;
       end
       if (alloc && alloc_sid == tgt_sid && tgt_reqs < TGT_COUNT_W'(TGT_PACKETS)) begin
         tgt_reqs <= tgt_reqs + 1'b1;

@@ -19,6 +19,7 @@ module fdsp_fetch_checker #(
     input logic alloc_to_tgt,
     input logic tgt_start,
     input logic tgt_due,
+    input logic switch_tgt,
     input logic [COUNT_W-1:0] usable_count,
     input logic [COUNT_W-1:0] held_cur,
     input logic [COUNT_W-1:0] held_tgt,
@@ -93,6 +94,10 @@ module fdsp_fetch_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
     alloc && alloc_to_tgt && !tgt_start && !tgt_due |-> 32'(tgt_reqs) < TGT_PACKETS);
 
+  // A switch finds the current stream's requests stopped, since its entries are dropped now
+  a_no_request_for_dropped_stream :
+  assert property (@(posedge clk) disable iff (!rst_n) switch_tgt |-> !(alloc && !alloc_to_tgt));
+
   a_pop_valid_head :
   assert property (@(posedge clk) disable iff (!rst_n) (pop & ~head_valid) == '0);
 
@@ -116,7 +121,8 @@ bind fdsp_fetch fdsp_fetch_checker #(
     .alloc(alloc),
     .alloc_to_tgt(alloc_sid != cur_sid),
     .tgt_start(fbuf.tgt_start),
-    .tgt_due(tgt_due),
+    .tgt_due(tgt_on && tgt_due),
+    .switch_tgt(fbuf.switch_tgt),
     .usable_count(usable_count),
     .held_cur(ord_count[cur_sid]),
     .held_tgt(ord_count[tgt_sid]),

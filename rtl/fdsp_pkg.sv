@@ -985,6 +985,31 @@ package fdsp_pkg;
 
   // verilator lint_on UNUSEDSIGNAL
 
+  // 32-bit sum through a Kogge-Stone carry network
+  // Synthesis maps a plain + to a ripple adder, which is too slow behind DP's window read.
+  function automatic logic [31:0] add_prefix(input logic [31:0] a, input logic [31:0] b);
+    logic [31:0] generate_bits;
+    logic [31:0] propagate_bits;
+    logic [31:0] next_generate;
+    logic [31:0] next_propagate;
+    generate_bits = a & b;
+    propagate_bits = a ^ b;
+    for (int distance = 1; distance < 32; distance = 2 * distance) begin
+      for (int i = 0; i < 32; i++) begin
+        if (i >= distance) begin
+          next_generate[i] = generate_bits[i] | (propagate_bits[i] & generate_bits[i-distance]);
+          next_propagate[i] = propagate_bits[i] & propagate_bits[i-distance];
+        end else begin
+          next_generate[i] = generate_bits[i];
+          next_propagate[i] = propagate_bits[i];
+        end
+      end
+      generate_bits = next_generate;
+      propagate_bits = next_propagate;
+    end
+    return (a ^ b) ^ {generate_bits[30:0], 1'b0};
+  endfunction
+
   // Routing decode of one canonical word
   function automatic route_t route_decode(input logic [31:0] instr);
     route_t route;
