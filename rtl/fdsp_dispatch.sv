@@ -17,14 +17,26 @@ module fdsp_dispatch
   localparam int unsigned NOP_BITS = 3;
   localparam logic [2:0] DC_BRANCH_LEFT = 3'd5;
 
+  localparam int unsigned STREAMS = 2;
+  localparam int unsigned POSITIONS = 2;
+  localparam int unsigned SECOND_SLOTS = PACKET_UNITS;
+
+  // Both streams' windows, read side by side
+  slot_t [STREAMS-1:0][WINDOW-1:0] stream_window;
+  logic [STREAMS-1:0][WINDOW-1:0] stream_present;
+  logic [STREAMS-1:0][WINDOW-1:0][31:5] stream_packet;
+  logic [STREAMS-1:0][SLOT_W-1:0] stream_count;
+  logic [STREAMS-1:0][SLOT_W-1:0] stream_second_count;
+  logic [STREAMS-1:0] stream_second_valid;
+
   logic sid;
-  xpkt_t first;
-  // Only the first eight slots of the second packet can reach the window
-  // verilator lint_off UNUSEDSIGNAL
-  xpkt_t second;
-  // verilator lint_on UNUSEDSIGNAL
   logic [SLOT_W-1:0] ptr;
-  slot_t [2**SLOT_W-1:0] first_slots;
+  logic [SLOT_W-1:0] first_count;
+  // The second packet's size is read by the bound checker only
+  // verilator lint_off UNUSEDSIGNAL
+  logic [SLOT_W-1:0] second_count;
+  logic second_valid;
+  // verilator lint_on UNUSEDSIGNAL
 
   slot_t [WINDOW-1:0] window;
   logic [WINDOW-1:0][31:0] window_word;
@@ -58,27 +70,55 @@ module fdsp_dispatch
   logic dc_branch_valid_q;
   logic dc_branch_side_q;
 
-  // Select the stream and its two expanded packets
-  assign sid = fe.cur_sid ^ dpctl.tgt_due;
-  assign first = fe.xpkt[sid][fe.first_pos[sid]];
-  assign second = fe.xpkt[sid][!fe.first_pos[sid]];
-  assign ptr = fe.slot_ptr[sid];
-
-  // Read the window at the slot pointer
-  // The first packet's slots are padded to a power of two so that no read passes the end.
+  // Read each stream's window at its slot pointer
+  // Each window position takes one of the 28 slots through a select decoded from flops alone,
+  // and the stream is chosen last, because the due target arrives late with a wide fan-out.
   always_comb begin
-    first_slots = '0;
-    first_slots[MAX_SLOTS-1:0] = first.slot;
+    for (int s = 0; s < STREAMS; s++) begin
+      logic first_pos;
+      logic first_valid;
+      first_pos = fe.first_pos[s];
+      first_valid = fe.xpkt[s][first_pos].valid;
+      stream_count[s] = fe.xpkt[s][first_pos].count;
+      stream_second_count[s] = fe.xpkt[s][!first_pos].count;
+      stream_second_valid[s] = fe.xpkt[s][!first_pos].valid;
+      for (int k = 0; k < WINDOW; k++) begin
+        logic [INDEX_W-1:0] index;
+        logic [INDEX_W-1:0] beyond;
+        logic in_first;
+        index = INDEX_W'(fe.slot_ptr[s]) + INDEX_W'(k);
+        beyond = index - INDEX_W'(stream_count[s]);
+        in_first = index < INDEX_W'(stream_count[s]);
+        stream_window[s][k] = '0;
+        stream_packet[s][k] = '0;
+        for (int p = 0; p < POSITIONS; p++) begin
+          logic is_first;
+          is_first = 1'(p) == first_pos;
+          for (int j = 0; j < MAX_SLOTS; j++) begin
+            if (is_first ? (in_first && index == INDEX_W'(j)) :
+                (!in_first && j < SECOND_SLOTS && beyond == INDEX_W'(j))) begin
+              stream_window[s][k] = stream_window[s][k] | fe.xpkt[s][p].slot[j];
+            end
+          end
+          if (is_first == in_first) stream_packet[s][k] = stream_packet[s][k] | fe.xpkt[s][p].addr;
+        end
+        stream_present[s][k] = first_valid && (in_first || stream_second_valid[s]);
+      end
+    end
+  end
+
+  // Select the stream
+  assign sid = fe.cur_sid ^ dpctl.tgt_due;
+  assign ptr = fe.slot_ptr[sid];
+  assign first_count = stream_count[sid];
+  assign second_count = stream_second_count[sid];
+  assign second_valid = stream_second_valid[sid];
+
+  always_comb begin
     for (int k = 0; k < WINDOW; k++) begin
-      logic [INDEX_W-1:0] index;
-      logic [2:0] beyond;
-      logic in_first;
-      index = INDEX_W'(ptr) + INDEX_W'(k);
-      beyond = 3'(index - INDEX_W'(first.count));
-      in_first = index < INDEX_W'(first.count);
-      window[k] = in_first ? first_slots[index[SLOT_W-1:0]] : second.slot[beyond];
-      present[k] = first.valid && (in_first || second.valid);
-      slot_addr[k] = {in_first ? first.addr : second.addr, window[k].offset, 1'b0};
+      window[k] = stream_window[sid][k];
+      present[k] = stream_present[sid][k];
+      slot_addr[k] = {stream_packet[sid][k], window[k].offset, 1'b0};
       window_word[k] = window[k].instr;
       route[k] = route_decode(window_word[k]);
     end
@@ -108,7 +148,7 @@ module fdsp_dispatch
 
   // Move the pointer past the packet, retiring the first expanded packet at its end
   assign end_index = INDEX_W'(ptr) + INDEX_W'(size);
-  assign retire = end_index >= INDEX_W'(first.count);
+  assign retire = end_index >= INDEX_W'(first_count);
 
   // Classify the slots
   always_comb begin
@@ -191,7 +231,7 @@ module fdsp_dispatch
   assign fe.take = build_new && available && !issue.stall;
   assign fe.take_tgt = dpctl.tgt_due;
   assign fe.take_retire = retire;
-  assign fe.take_ptr = retire ? SLOT_W'(end_index - INDEX_W'(first.count)) : SLOT_W'(end_index);
+  assign fe.take_ptr = retire ? SLOT_W'(end_index - INDEX_W'(first_count)) : SLOT_W'(end_index);
   assign fe.starved_cur = build_new && !available && !dpctl.tgt_due;
   assign fe.redirect = dpctl.redirect;
   assign fe.redirect_addr = dpctl.redirect_addr;

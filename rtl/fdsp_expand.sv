@@ -55,8 +55,10 @@ module fdsp_expand
     redirect = fe.redirect;
     switch_tgt = fe.take && fe.take_tgt && !redirect;
     tgt_new = fe.tgt_req_valid && (!tgt_active_q || fe.tgt_req_addr != tgt_addr_q);
-    tgt_start = !redirect && !switch_tgt && tgt_new;
-    tgt_stop = !redirect && !switch_tgt && tgt_active_q && !fe.tgt_req_valid;
+    // A switch needs a target with packets and a request that stays, so neither command can
+    // come with it, and the late switch is kept out of both.
+    tgt_start = !redirect && tgt_new;
+    tgt_stop = !redirect && tgt_active_q && !fe.tgt_req_valid;
 
     drop = '0;
     if (redirect) drop = '1;

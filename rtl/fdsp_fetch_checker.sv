@@ -20,6 +20,7 @@ module fdsp_fetch_checker #(
     input logic tgt_start,
     input logic tgt_due,
     input logic switch_tgt,
+    input logic tgt_stop,
     input logic [COUNT_W-1:0] usable_count,
     input logic [COUNT_W-1:0] held_cur,
     input logic [COUNT_W-1:0] held_tgt,
@@ -98,6 +99,9 @@ module fdsp_fetch_checker #(
   a_no_request_for_dropped_stream :
   assert property (@(posedge clk) disable iff (!rst_n) switch_tgt |-> !(alloc && !alloc_to_tgt));
 
+  a_switch_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) switch_tgt |-> !tgt_start && !tgt_stop);
+
   a_pop_valid_head :
   assert property (@(posedge clk) disable iff (!rst_n) (pop & ~head_valid) == '0);
 
@@ -123,6 +127,7 @@ bind fdsp_fetch fdsp_fetch_checker #(
     .tgt_start(fbuf.tgt_start),
     .tgt_due(tgt_on && tgt_due),
     .switch_tgt(fbuf.switch_tgt),
+    .tgt_stop(fbuf.tgt_stop),
     .usable_count(usable_count),
     .held_cur(ord_count[cur_sid]),
     .held_tgt(ord_count[tgt_sid]),

@@ -546,9 +546,10 @@ module fdsp_fe_tb;
     stalled = 1'b0;
     if (tgt_on && tgt_countdown == 0) begin
       length = packet_length(tgt_window, tgt_valid);
+      // The branch stays in the queue, and its request stands, in the cycle its target is taken
       if (length != 0) begin
-        tgt_on = 1'b0;
         drive(length, 1'b1, 1'b0, 32'd0);
+        tgt_on = 1'b0;
         took = 1'b1;
       end else begin
         stalled = 1'b1;
@@ -713,7 +714,8 @@ module fdsp_fe_tb;
         tgt_addr = chance(70) ? pick_target(RANDOM_BASE, RANDOM_END) :
             pick_target(SPAN_BASE, SPAN_END);
         tgt_countdown = draw(0, DELAY_PACKETS);
-      end else if (tgt_on && chance(3)) begin
+      end else if (tgt_on && tgt_countdown != 0 && chance(3)) begin
+        // A branch is annulled or overtaken only before its target is due
         tgt_on   = chance(50);
         tgt_addr = pick_target(RANDOM_BASE, RANDOM_END);
       end
@@ -722,8 +724,8 @@ module fdsp_fe_tb;
         length = packet_length(tgt_window, tgt_valid);
         if (length != 0 && chance(85)) begin
           if (chance(20)) length = draw(1, tgt_valid);
-          tgt_on = 1'b0;
           drive(length, 1'b1, 1'b0, 32'd0);
+          tgt_on = 1'b0;
         end else begin
           idle();
         end
