@@ -199,8 +199,6 @@ module fdsp_dispatch
       if (is_instr[i]) begin
         packet.uop[unit_slot[i]].valid = 1'b1;
         packet.uop[unit_slot[i]].instr = window_word[i];
-        packet.uop[unit_slot[i]].addr = slot_addr[i];
-        packet.uop[unit_slot[i]].pd = predecode(window_word[i]);
         if (route[i].unit == UNIT_S) packet.branch_target[route[i].side] = slot_target[i];
       end
       // An undefined NOP count could read as a continuation, so it is left out
