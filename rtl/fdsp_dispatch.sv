@@ -28,6 +28,8 @@ module fdsp_dispatch
   logic [STREAMS-1:0][SLOT_W-1:0] stream_count;
   logic [STREAMS-1:0][SLOT_W-1:0] stream_second_count;
   logic [STREAMS-1:0] stream_second_valid;
+  logic [STREAMS-1:0][WINDOW-1:0] stream_last;
+  logic [STREAMS-1:0] stream_beyond;
 
   logic sid;
   logic [SLOT_W-1:0] ptr;
@@ -43,6 +45,8 @@ module fdsp_dispatch
   logic [WINDOW-1:0] present;
   logic [WINDOW-1:0][31:0] slot_addr;
   route_t [WINDOW-1:0] route;
+  logic [WINDOW-1:0] last;
+  logic beyond_first;
 
   logic [WINDOW-1:0] member;
   logic [WINDOW-1:0] closes;
@@ -82,6 +86,7 @@ module fdsp_dispatch
       stream_count[s] = fe.xpkt[s][first_pos].count;
       stream_second_count[s] = fe.xpkt[s][!first_pos].count;
       stream_second_valid[s] = fe.xpkt[s][!first_pos].valid;
+      stream_beyond[s] = fe.slot_ptr[s] >= stream_count[s];
       for (int k = 0; k < WINDOW; k++) begin
         logic [INDEX_W-1:0] index;
         logic [INDEX_W-1:0] beyond;
@@ -89,6 +94,7 @@ module fdsp_dispatch
         index = INDEX_W'(fe.slot_ptr[s]) + INDEX_W'(k);
         beyond = index - INDEX_W'(stream_count[s]);
         in_first = index < INDEX_W'(stream_count[s]);
+        stream_last[s][k] = index + 1'b1 == INDEX_W'(stream_count[s]);
         stream_window[s][k] = '0;
         stream_packet[s][k] = '0;
         for (int p = 0; p < POSITIONS; p++) begin
@@ -113,6 +119,8 @@ module fdsp_dispatch
   assign first_count = stream_count[sid];
   assign second_count = stream_second_count[sid];
   assign second_valid = stream_second_valid[sid];
+  assign last = stream_last[sid];
+  assign beyond_first = stream_beyond[sid];
 
   always_comb begin
     for (int k = 0; k < WINDOW; k++) begin
@@ -147,8 +155,10 @@ module fdsp_dispatch
   end
 
   // Move the pointer past the packet, retiring the first expanded packet at its end
+  // Retirement is found from the member that holds the last slot rather than from the size, so
+  // that PX's refill enable does not wait for the sum.
   assign end_index = INDEX_W'(ptr) + INDEX_W'(size);
-  assign retire = end_index >= INDEX_W'(first_count);
+  assign retire = beyond_first || |(member & last);
 
   // Classify the slots
   always_comb begin
@@ -157,7 +167,7 @@ module fdsp_dispatch
       is_instr[i] = member[i] && !route[i].is_nop;
       reads_cross[i] = is_instr[i] && route[i].xpath;
       unit_slot[i] = {route[i].side, route[i].unit};
-      slot_target[i] = add_prefix(slot_addr[i], route[i].disp);
+      slot_target[i] = add_displacement(slot_addr[i], route[i].disp[21:0]);
     end
   end
 

@@ -14,6 +14,7 @@ module fdsp_dispatch_checker
     input logic take_tgt,
     input logic take_retire,
     input logic [3:0] take_ptr,
+    input logic [4:0] take_ptr_sum,
     input logic [3:0] first_count,
     input logic [3:0] second_count,
     input logic second_valid,
@@ -72,6 +73,10 @@ module fdsp_dispatch_checker
     take && !take_tgt && follows_q |-> slot_addr[0] > last_addr_q);
 
   // A packet never reaches past the second expanded packet
+  retire_at_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    take |-> take_retire == (32'(take_ptr_sum) >= 32'(first_count)));
+
   pointer_in_first :
   assert property (@(posedge clk) disable iff (!rst_n)
     take && !take_retire |-> take_ptr < first_count);
@@ -104,6 +109,7 @@ bind fdsp_dispatch fdsp_dispatch_checker u_checker (
     .take_tgt(fe.take_tgt),
     .take_retire(fe.take_retire),
     .take_ptr(fe.take_ptr),
+    .take_ptr_sum(end_index),
     .first_count(first_count),
     .second_count(second_count),
     .second_valid(second_valid),

@@ -1191,29 +1191,26 @@ package fdsp_pkg;
 
   // verilator lint_on UNUSEDSIGNAL
 
-  // 32-bit sum through a Kogge-Stone carry network
-  // Synthesis maps a plain + to a ripple adder, which is too slow behind DP's window read.
-  function automatic logic [31:0] add_prefix(input logic [31:0] a, input logic [31:0] b);
-    logic [31:0] generate_bits;
-    logic [31:0] propagate_bits;
-    logic [31:0] next_generate;
-    logic [31:0] next_propagate;
-    generate_bits = a & b;
-    propagate_bits = a ^ b;
-    for (int distance = 1; distance < 32; distance = 2 * distance) begin
-      for (int i = 0; i < 32; i++) begin
-        if (i >= distance) begin
-          next_generate[i] = generate_bits[i] | (propagate_bits[i] & generate_bits[i-distance]);
-          next_propagate[i] = propagate_bits[i] & propagate_bits[i-distance];
-        end else begin
-          next_generate[i] = generate_bits[i];
-          next_propagate[i] = propagate_bits[i];
-        end
-      end
-      generate_bits = next_generate;
-      propagate_bits = next_propagate;
-    end
-    return (a ^ b) ^ {generate_bits[30:0], 1'b0};
+  // Slot address plus a 22-bit signed displacement, in carry-selected pieces
+  // Synthesis maps any sum to a ripple adder, too slow behind DP's window read, so the 17 middle
+  // bits are added for both carries and the ten upper bits only step by one.
+  function automatic logic [31:0] add_displacement(input logic [31:0] base,
+                                                   input logic [21:0] disp);
+    logic [5:0] low;
+    logic [17:0] middle_plain;
+    logic [17:0] middle_carried;
+    logic [17:0] middle;
+    logic [9:0] high;
+    low = {1'b0, base[4:0]} + {1'b0, disp[4:0]};
+    middle_plain = {1'b0, base[21:5]} + {1'b0, disp[21:5]};
+    middle_carried = {1'b0, base[21:5]} + {1'b0, disp[21:5]} + 18'd1;
+    middle = low[5] ? middle_carried : middle_plain;
+    case ({middle[17], disp[21]})
+      2'b10: high = base[31:22] + 1'b1;
+      2'b01: high = base[31:22] - 1'b1;
+      default: high = base[31:22];
+    endcase
+    return {high, middle[16:0], low[4:0]};
   endfunction
 
   // Routing decode of one canonical word
