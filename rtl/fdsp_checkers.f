@@ -1,4 +1,5 @@
 fdsp_fetch_checker.sv
+fdsp_expand_checker.sv
 fdsp_dispatch_checker.sv
 fdsp_pipe_ctrl_checker.sv
 fdsp_regfile_checker.sv

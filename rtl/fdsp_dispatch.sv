@@ -54,7 +54,7 @@ module fdsp_dispatch
   logic [WINDOW-1:0] is_nop;
   logic [WINDOW-1:0] reads_cross;
   logic [WINDOW-1:0][2:0] unit_slot;
-  logic [WINDOW-1:0][31:0] slot_target;
+  logic [SIDES-1:0][31:0] side_target;
   logic complete;
   logic chained_nine;
   logic available;
@@ -167,7 +167,6 @@ module fdsp_dispatch
       is_instr[i] = member[i] && !route[i].is_nop;
       reads_cross[i] = is_instr[i] && route[i].xpath;
       unit_slot[i] = {route[i].side, route[i].unit};
-      slot_target[i] = add_displacement(slot_addr[i], route[i].disp[21:0]);
     end
   end
 
@@ -194,6 +193,7 @@ module fdsp_dispatch
     packet.valid = 1'b1;
     packet.addr = slot_addr[0];
     packet.nop_count = 4'd1;
+    packet.branch_target = side_target;
     if (undef_found) begin
       packet.cause = CAUSE_UNDEF;
     end else if (unit_conflict) begin
@@ -209,10 +209,31 @@ module fdsp_dispatch
       if (is_instr[i]) begin
         packet.uop[unit_slot[i]].valid = 1'b1;
         packet.uop[unit_slot[i]].instr = window_word[i];
-        if (route[i].unit == UNIT_S) packet.branch_target[route[i].side] = slot_target[i];
       end
       // An undefined NOP count could read as a continuation, so it is left out
       if (is_nop[i] && !route[i].undef) packet.nop_count = route[i].nop_count;
+    end
+  end
+
+  // Add the displacement of each side's first .S slot
+  // Members are a prefix of the window, so the first .S slot of a side is the packet's own .S
+  // instruction whenever the packet has one, and the choice need not wait for the p-bit chain.
+  always_comb begin
+    for (int side = 0; side < SIDES; side++) begin
+      logic [31:0] base;
+      logic [21:0] disp;
+      logic found;
+      base = '0;
+      disp = '0;
+      found = 1'b0;
+      for (int i = 0; i < WINDOW; i++) begin
+        if (!found && route[i].unit == UNIT_S && route[i].side == 1'(side)) begin
+          base = slot_addr[i];
+          disp = route[i].disp[21:0];
+          found = 1'b1;
+        end
+      end
+      side_target[side] = add_displacement(base, disp);
     end
   end
 
@@ -241,6 +262,7 @@ module fdsp_dispatch
   assign fe.take_retire = retire;
   assign fe.take_ptr = retire ? SLOT_W'(end_index - INDEX_W'(first_count)) : SLOT_W'(end_index);
   assign fe.starved_cur = build_new && !available && !dpctl.tgt_due;
+  assign fe.take_ready = build_new && !issue.stall;
   assign fe.redirect = dpctl.redirect;
   assign fe.redirect_addr = dpctl.redirect_addr;
 

@@ -44,6 +44,8 @@ module fdsp_expand
   logic pop[STREAMS];
   logic write_first[STREAMS];
   logic write_pos[STREAMS];
+  logic both_valid[STREAMS];
+  logic retire_ahead[STREAMS];
 
   assign cur_sid = fbuf.cur_sid;
   assign tgt_sid = ~cur_sid;
@@ -160,19 +162,32 @@ module fdsp_expand
       x_skip[s] = skip;
     end
 
-    // Find a free position once this cycle's retirement is applied
+    // Find whether DP's next packet of this stream retires the first expanded packet
+    // It does when the packet reaches the first packet's last slot, which its p-bits from the
+    // pointer on tell without DP's window. The refill enable then waits for no window logic.
     always_comb begin
-      logic [POSITIONS-1:0] valid;
-      logic first;
-      valid = pos_valid[s];
-      first = first_q[s];
-      if (fe.take && take_sid == 1'(s) && fe.take_retire) begin
-        valid[first] = 1'b0;
-        first = !first;
+      logic [SLOT_W-1:0] count;
+      logic [SLOT_W:0] remaining;
+      logic chained;
+      count = pos_pkt[s][first_q[s]].count;
+      remaining = {1'b0, count} - {1'b0, ptr_q[s]};
+      chained = 1'b1;
+      for (int j = 0; j < MAX_SLOTS; j++) begin
+        if (SLOT_W'(j) >= ptr_q[s] && SLOT_W'(j) + 1'b1 < count &&
+            !pos_pkt[s][first_q[s]].slot[j].instr[0]) begin
+          chained = 1'b0;
+        end
       end
-      write_first[s] = !valid[first];
-      write_pos[s] = valid[first] ? !first : first;
-      pop[s] = fbuf.head_valid[s] && !drop[s] && !(valid[0] && valid[1]);
+      retire_ahead[s] = remaining <= (SLOT_W + 1)'(PACKET_UNITS) && chained;
+    end
+
+    // Choose the position to fill, which never depends on the packet DP takes now
+    always_comb begin
+      both_valid[s] = pos_valid[s][0] && pos_valid[s][1];
+      write_first[s] = !pos_valid[s][first_q[s]];
+      write_pos[s] = (pos_valid[s][first_q[s]] && !both_valid[s]) ? !first_q[s] : first_q[s];
+      pop[s] = fbuf.head_valid[s] &&
+          (!both_valid[s] || (fe.take_ready && take_sid == 1'(s) && retire_ahead[s]));
     end
 
     // Update positions and the slot pointer

@@ -23,6 +23,7 @@ interface fdsp_fe_if;
   logic take_retire;
   logic [3:0] take_ptr;
   logic starved_cur;
+  logic take_ready;
 
   // Restart at a vector
   logic redirect;
@@ -41,6 +42,7 @@ interface fdsp_fe_if;
       input take_retire,
       input take_ptr,
       input starved_cur,
+      input take_ready,
       input redirect,
       input redirect_addr
   );
@@ -58,6 +60,7 @@ interface fdsp_fe_if;
       output take_retire,
       output take_ptr,
       output starved_cur,
+      output take_ready,
       output redirect,
       output redirect_addr
   );

@@ -372,6 +372,10 @@ module fdsp_fe_tb;
     fe.take_retire = end_index >= first_count;
     fe.take_ptr = 4'(end_index >= first_count ? end_index - first_count : end_index);
     fe.starved_cur = starved;
+    // DP takes whole packets, so only those let PX refill ahead of the window
+    fe.take_ready = take_count != 0 &&
+        take_count == (take_tgt ? packet_length(tgt_window, tgt_valid) :
+                                  packet_length(cur_window, cur_valid));
     fe.redirect = redirect;
     fe.redirect_addr = redirect_addr;
     // A redirect clears the branch queue
@@ -498,6 +502,7 @@ module fdsp_fe_tb;
     fe.take_retire = 1'b0;
     fe.take_ptr = '0;
     fe.starved_cur = 1'b0;
+    fe.take_ready = 1'b0;
     fe.redirect = 1'b0;
     fe.redirect_addr = '0;
     fe.tgt_req_addr = '0;
