@@ -30,6 +30,7 @@ module fdsp_dispatch
   logic [STREAMS-1:0] stream_second_valid;
   logic [STREAMS-1:0][WINDOW-1:0] stream_last;
   logic [STREAMS-1:0] stream_beyond;
+  logic [STREAMS-1:0] stream_available;
 
   logic sid;
   logic [SLOT_W-1:0] ptr;
@@ -49,13 +50,15 @@ module fdsp_dispatch
   logic beyond_first;
 
   logic [WINDOW-1:0] member;
+  // The window's own packet end is read by the bound checker against the flop-based one
+  // verilator lint_off UNUSEDSIGNAL
   logic [WINDOW-1:0] closes;
+  // verilator lint_on UNUSEDSIGNAL
   logic [WINDOW-1:0] is_instr;
   logic [WINDOW-1:0] is_nop;
   logic [WINDOW-1:0] reads_cross;
   logic [WINDOW-1:0][2:0] unit_slot;
   logic [SIDES-1:0][31:0] side_target;
-  logic complete;
   logic chained_nine;
   logic available;
   logic [COUNT_BITS-1:0] size;
@@ -87,6 +90,18 @@ module fdsp_dispatch
       stream_second_count[s] = fe.xpkt[s][!first_pos].count;
       stream_second_valid[s] = fe.xpkt[s][!first_pos].valid;
       stream_beyond[s] = fe.slot_ptr[s] >= stream_count[s];
+
+      // Find a whole packet from the flops alone, since the stall tree waits for it: two
+      // expanded packets always hold one, and one packet does when eight slots remain or a
+      // p-bit from the pointer on is clear
+      stream_available[s] = first_valid && (stream_second_valid[s] ||
+          5'(stream_count[s]) >= 5'(fe.slot_ptr[s]) + 5'(PACKET_UNITS));
+      for (int j = 0; j < MAX_SLOTS; j++) begin
+        if (first_valid && SLOT_W'(j) >= fe.slot_ptr[s] && SLOT_W'(j) < stream_count[s] &&
+            !fe.xpkt[s][first_pos].slot[j].instr[0]) begin
+          stream_available[s] = 1'b1;
+        end
+      end
       for (int k = 0; k < WINDOW; k++) begin
         logic [INDEX_W-1:0] index;
         logic [INDEX_W-1:0] beyond;
@@ -143,9 +158,8 @@ module fdsp_dispatch
     end
   end
 
-  assign complete = |closes;
   assign chained_nine = member[WINDOW-1] && route[WINDOW-1].pbit;
-  assign available = complete || chained_nine;
+  assign available = stream_available[sid];
 
   always_comb begin
     size = '0;

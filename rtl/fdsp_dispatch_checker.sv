@@ -22,6 +22,7 @@ module fdsp_dispatch_checker
     input logic [PACKET_UNITS-1:0] member,
     input logic [PACKET_UNITS-1:0] closes,
     input logic chained_nine,
+    input logic available,
     input packet_t dc_pkt
 );
 
@@ -55,6 +56,10 @@ module fdsp_dispatch_checker
 
   take_unstalled :
   assert property (@(posedge clk) disable iff (!rst_n) take |-> !stall && !hold);
+
+  available_matches_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    available == (|closes || chained_nine));
 
   take_whole_packet :
   assert property (@(posedge clk) disable iff (!rst_n) take |-> |closes || chained_nine);
@@ -117,5 +122,6 @@ bind fdsp_dispatch fdsp_dispatch_checker u_checker (
     .member(member),
     .closes(closes),
     .chained_nine(chained_nine),
+    .available(available),
     .dc_pkt(issue.dc_pkt)
 );
