@@ -44,7 +44,10 @@ module fdsp_dispatch
   slot_t [WINDOW-1:0] window;
   logic [WINDOW-1:0][31:0] window_word;
   logic [WINDOW-1:0] present;
+  // Slot addresses past the first are read by the bound checker only
+  // verilator lint_off UNUSEDSIGNAL
   logic [WINDOW-1:0][31:0] slot_addr;
+  // verilator lint_on UNUSEDSIGNAL
   route_t [WINDOW-1:0] route;
   logic [WINDOW-1:0] last;
   logic beyond_first;
@@ -230,24 +233,43 @@ module fdsp_dispatch
   end
 
   // Add the displacement of each side's first .S slot
-  // Members are a prefix of the window, so the first .S slot of a side is the packet's own .S
-  // instruction whenever the packet has one, and the choice need not wait for the p-bit chain.
+  // Members are a prefix of the window, so the first .S slot of a side from the pointer on is
+  // the packet's own .S instruction whenever the packet has one. It is found in the expanded
+  // packets directly, which keeps the window read and the p-bit chain off the adder's inputs.
   always_comb begin
-    for (int side = 0; side < SIDES; side++) begin
-      logic [31:0] base;
-      logic [21:0] disp;
-      logic found;
-      base = '0;
-      disp = '0;
-      found = 1'b0;
-      for (int i = 0; i < WINDOW; i++) begin
-        if (!found && route[i].unit == UNIT_S && route[i].side == 1'(side)) begin
-          base = slot_addr[i];
-          disp = route[i].disp[21:0];
-          found = 1'b1;
+    logic [STREAMS-1:0][SIDES-1:0][31:0] base;
+    logic [STREAMS-1:0][SIDES-1:0][21:0] disp;
+    for (int s = 0; s < STREAMS; s++) begin
+      for (int side = 0; side < SIDES; side++) begin
+        logic found;
+        logic first_pos;
+        first_pos = fe.first_pos[s];
+        base[s][side] = '0;
+        disp[s][side] = '0;
+        found = 1'b0;
+        for (int j = 0; j < MAX_SLOTS; j++) begin
+          slot_t slot;
+          slot = fe.xpkt[s][first_pos].slot[j];
+          if (!found && SLOT_W'(j) >= fe.slot_ptr[s] && SLOT_W'(j) < stream_count[s] &&
+              slot.instr[F_UNIT_LO+:2] == UNIT_S && slot.instr[F_SIDE] == 1'(side)) begin
+            base[s][side] = {fe.xpkt[s][first_pos].addr, slot.offset, 1'b0};
+            disp[s][side] = {slot.instr[27:7], 1'b0};
+            found = 1'b1;
+          end
+        end
+        for (int j = 0; j < SECOND_SLOTS; j++) begin
+          slot_t slot;
+          slot = fe.xpkt[s][!first_pos].slot[j];
+          if (!found && slot.instr[F_UNIT_LO+:2] == UNIT_S && slot.instr[F_SIDE] == 1'(side)) begin
+            base[s][side] = {fe.xpkt[s][!first_pos].addr, slot.offset, 1'b0};
+            disp[s][side] = {slot.instr[27:7], 1'b0};
+            found = 1'b1;
+          end
         end
       end
-      side_target[side] = add_displacement(base, disp);
+    end
+    for (int side = 0; side < SIDES; side++) begin
+      side_target[side] = add_displacement(base[sid][side], disp[sid][side]);
     end
   end
 
