@@ -77,6 +77,7 @@ module fdsp_dispatch
   logic continuing;
   logic build_new;
   logic [NOP_BITS-1:0] nop_left_q;
+  logic [NOP_BITS-1:0] nop_rest;
   logic dc_branch_valid_q;
   logic dc_branch_side_q;
 
@@ -211,6 +212,7 @@ module fdsp_dispatch
     packet.addr = slot_addr[0];
     packet.nop_count = 4'd1;
     packet.branch_target = side_target;
+    nop_rest = '0;
     if (undef_found) begin
       packet.cause = CAUSE_UNDEF;
     end else if (unit_conflict) begin
@@ -228,7 +230,10 @@ module fdsp_dispatch
         packet.uop[unit_slot[i]].instr = window_word[i];
       end
       // An undefined NOP count could read as a continuation, so it is left out
-      if (is_nop[i] && !route[i].undef) packet.nop_count = route[i].nop_count;
+      if (is_nop[i] && !route[i].undef) begin
+        packet.nop_count = route[i].nop_count;
+        nop_rest = NOP_BITS'(route[i].nop_count - 4'd1);
+      end
     end
   end
 
@@ -338,7 +343,7 @@ module fdsp_dispatch
         issue.dc_pkt <= packet;
         dc_branch_valid_q <= branch_found;
         dc_branch_side_q <= branch_side;
-        nop_left_q <= NOP_BITS'(packet.nop_count - 4'd1);
+        nop_left_q <= nop_rest;
       end else begin
         // Starved in a drain cycle, which is an empty issue cycle
         issue.dc_pkt <= '0;
