@@ -1,10 +1,11 @@
 # Formal proofs
 
-FORMAL_JOBS := dispatch ls_unit l_unit fp_unit m_unit ldst
+FORMAL_JOBS := dispatch fe ls_unit l_unit fp_unit m_unit ldst
 FORMAL_TIMEOUT ?= 1200
 FORMAL_SIM_LIST := formal/fdsp_formal_sim.f
 FORMAL_SIM_TESTS := top_random_legal_s1 top_random_legal_s2 top_dport_order_s1 \
   top_branch_full_slots_s1 top_loop_kernel top_consecutive_branches
+FORMAL_SIM_TESTS += top_fe_targets_s1 top_fe_irq_refill_s1 top_fe_stall_switch_s1 top_irq_random_s1
 FORMAL_DIR := $(BUILD)/formal
 
 .PHONY: formal
