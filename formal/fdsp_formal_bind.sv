@@ -97,3 +97,23 @@ bind fdsp_lsq fdsp_access_checker u_access_checker (
     .we(mem.we),
     .addr(mem.addr)
 );
+
+bind fdsp_cluster fdsp_fe_order_sim u_fe_order (
+    .clk(clk),
+    .rst_n(rst_n),
+    .boot_addr(boot_addr),
+    .pf_req_valid(pf_req_valid),
+    .pf_req_ready(pf_req_ready),
+    .pf_req_addr(pf_req_addr),
+    .pf_rsp_valid(pf_rsp_valid),
+    .pf_rsp_ready(pf_rsp_ready),
+    .pf_rsp_data(pf_rsp_data),
+    .stall(issue.stall),
+    .flush(dpctl.flush),
+    .redirect(dpctl.redirect),
+    .redirect_addr(dpctl.redirect_addr),
+    .tgt_due(dpctl.tgt_due),
+    .tgt_addr(dpctl.req_addr),
+    .take(fe.take),
+    .dc_pkt(issue.dc_pkt)
+);

@@ -2,4 +2,6 @@
 fdsp_latency_checker.sv
 fdsp_access_checker.sv
 fdsp_dispatch_order_checker.sv
+fdsp_fe_order_checker.sv
+fdsp_fe_order_sim.sv
 fdsp_formal_bind.sv
