@@ -28,6 +28,8 @@ module fdsp_dispatch
   logic [STREAMS-1:0][SLOT_W-1:0] stream_count;
   logic [STREAMS-1:0][SLOT_W-1:0] stream_second_count;
   logic [STREAMS-1:0] stream_second_valid;
+  logic [STREAMS-1:0][WINDOW-1:0] stream_last;
+  logic [STREAMS-1:0] stream_beyond;
 
   logic sid;
   logic [SLOT_W-1:0] ptr;
@@ -43,6 +45,8 @@ module fdsp_dispatch
   logic [WINDOW-1:0] present;
   logic [WINDOW-1:0][31:0] slot_addr;
   route_t [WINDOW-1:0] route;
+  logic [WINDOW-1:0] last;
+  logic beyond_first;
 
   logic [WINDOW-1:0] member;
   logic [WINDOW-1:0] closes;
@@ -50,7 +54,7 @@ module fdsp_dispatch
   logic [WINDOW-1:0] is_nop;
   logic [WINDOW-1:0] reads_cross;
   logic [WINDOW-1:0][2:0] unit_slot;
-  logic [WINDOW-1:0][31:0] slot_target;
+  logic [SIDES-1:0][31:0] side_target;
   logic complete;
   logic chained_nine;
   logic available;
@@ -82,6 +86,7 @@ module fdsp_dispatch
       stream_count[s] = fe.xpkt[s][first_pos].count;
       stream_second_count[s] = fe.xpkt[s][!first_pos].count;
       stream_second_valid[s] = fe.xpkt[s][!first_pos].valid;
+      stream_beyond[s] = fe.slot_ptr[s] >= stream_count[s];
       for (int k = 0; k < WINDOW; k++) begin
         logic [INDEX_W-1:0] index;
         logic [INDEX_W-1:0] beyond;
@@ -89,6 +94,7 @@ module fdsp_dispatch
         index = INDEX_W'(fe.slot_ptr[s]) + INDEX_W'(k);
         beyond = index - INDEX_W'(stream_count[s]);
         in_first = index < INDEX_W'(stream_count[s]);
+        stream_last[s][k] = index + 1'b1 == INDEX_W'(stream_count[s]);
         stream_window[s][k] = '0;
         stream_packet[s][k] = '0;
         for (int p = 0; p < POSITIONS; p++) begin
@@ -113,6 +119,8 @@ module fdsp_dispatch
   assign first_count = stream_count[sid];
   assign second_count = stream_second_count[sid];
   assign second_valid = stream_second_valid[sid];
+  assign last = stream_last[sid];
+  assign beyond_first = stream_beyond[sid];
 
   always_comb begin
     for (int k = 0; k < WINDOW; k++) begin
@@ -147,8 +155,10 @@ module fdsp_dispatch
   end
 
   // Move the pointer past the packet, retiring the first expanded packet at its end
+  // Retirement is found from the member that holds the last slot rather than from the size, so
+  // that PX's refill enable does not wait for the sum.
   assign end_index = INDEX_W'(ptr) + INDEX_W'(size);
-  assign retire = end_index >= INDEX_W'(first_count);
+  assign retire = beyond_first || |(member & last);
 
   // Classify the slots
   always_comb begin
@@ -157,7 +167,6 @@ module fdsp_dispatch
       is_instr[i] = member[i] && !route[i].is_nop;
       reads_cross[i] = is_instr[i] && route[i].xpath;
       unit_slot[i] = {route[i].side, route[i].unit};
-      slot_target[i] = add_prefix(slot_addr[i], route[i].disp);
     end
   end
 
@@ -184,6 +193,7 @@ module fdsp_dispatch
     packet.valid = 1'b1;
     packet.addr = slot_addr[0];
     packet.nop_count = 4'd1;
+    packet.branch_target = side_target;
     if (undef_found) begin
       packet.cause = CAUSE_UNDEF;
     end else if (unit_conflict) begin
@@ -199,12 +209,31 @@ module fdsp_dispatch
       if (is_instr[i]) begin
         packet.uop[unit_slot[i]].valid = 1'b1;
         packet.uop[unit_slot[i]].instr = window_word[i];
-        packet.uop[unit_slot[i]].addr = slot_addr[i];
-        packet.uop[unit_slot[i]].pd = predecode(window_word[i]);
-        if (route[i].unit == UNIT_S) packet.branch_target[route[i].side] = slot_target[i];
       end
       // An undefined NOP count could read as a continuation, so it is left out
       if (is_nop[i] && !route[i].undef) packet.nop_count = route[i].nop_count;
+    end
+  end
+
+  // Add the displacement of each side's first .S slot
+  // Members are a prefix of the window, so the first .S slot of a side is the packet's own .S
+  // instruction whenever the packet has one, and the choice need not wait for the p-bit chain.
+  always_comb begin
+    for (int side = 0; side < SIDES; side++) begin
+      logic [31:0] base;
+      logic [21:0] disp;
+      logic found;
+      base = '0;
+      disp = '0;
+      found = 1'b0;
+      for (int i = 0; i < WINDOW; i++) begin
+        if (!found && route[i].unit == UNIT_S && route[i].side == 1'(side)) begin
+          base = slot_addr[i];
+          disp = route[i].disp[21:0];
+          found = 1'b1;
+        end
+      end
+      side_target[side] = add_displacement(base, disp);
     end
   end
 
@@ -233,6 +262,7 @@ module fdsp_dispatch
   assign fe.take_retire = retire;
   assign fe.take_ptr = retire ? SLOT_W'(end_index - INDEX_W'(first_count)) : SLOT_W'(end_index);
   assign fe.starved_cur = build_new && !available && !dpctl.tgt_due;
+  assign fe.take_ready = build_new && !issue.stall;
   assign fe.redirect = dpctl.redirect;
   assign fe.redirect_addr = dpctl.redirect_addr;
 
