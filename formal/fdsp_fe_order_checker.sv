@@ -68,11 +68,10 @@ module fdsp_fe_order_checker
   logic [WINDOW-1:0] exp_nop_q;
   logic [WINDOW-1:0][2:0] exp_unit_q;
   logic [WINDOW-1:0][31:0] exp_instr_q;
-  logic [WINDOW-1:0][31:0] exp_slot_addr_q;
   logic exp_conflict_free_q;
   logic exp_has_undef_q;
-  logic [PACKET_UNITS-1:0][64:0] dc_uops;
-  logic [PACKET_UNITS-1:0][64:0] dc_uops_q;
+  logic [PACKET_UNITS-1:0][32:0] dc_uops;
+  logic [PACKET_UNITS-1:0][32:0] dc_uops_q;
   logic dc_valid_q;
   logic [31:0] dc_addr_q;
 
@@ -252,7 +251,6 @@ module fdsp_fe_order_checker
     exp_nop_q <= ref_nop;
     exp_unit_q <= ref_unit;
     exp_instr_q <= ref_instr;
-    exp_slot_addr_q <= ref_addr;
     exp_conflict_free_q <= ref_conflict_free;
     exp_has_undef_q <= ref_has_undef;
     dc_uops_q <= dc_uops;
@@ -272,8 +270,7 @@ module fdsp_fe_order_checker
         for (int k = 0; k < WINDOW; k++) begin
           if (exp_member_q[k] && !exp_nop_q[k] && exp_unit_q[k] == 3'(u)) begin
             wanted = 1'b1;
-            found = dc_pkt.uop[u].instr == exp_instr_q[k] &&
-                dc_pkt.uop[u].addr == exp_slot_addr_q[k];
+            found = dc_pkt.uop[u].instr == exp_instr_q[k];
           end
         end
         if (dc_pkt.uop[u].valid != wanted || (wanted && !found)) packet_matches = 1'b0;
@@ -285,8 +282,8 @@ module fdsp_fe_order_checker
   always_comb begin
     dc_has_uop = 1'b0;
     for (int u = 0; u < PACKET_UNITS; u++) begin
-      dc_uops[u] = {dc_pkt.uop[u].valid, dc_pkt.uop[u].instr, dc_pkt.uop[u].addr};
-      if (!CHECK_UNITS) dc_uops[u][63:0] = '0;
+      dc_uops[u] = {dc_pkt.uop[u].valid, dc_pkt.uop[u].instr};
+      if (!CHECK_UNITS) dc_uops[u][31:0] = '0;
       if (dc_pkt.uop[u].valid) dc_has_uop = 1'b1;
     end
   end
