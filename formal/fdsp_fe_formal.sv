@@ -189,12 +189,12 @@ module fdsp_fe_formal
   assign dpctl.redirect = redirect_q;
   assign dpctl.redirect_addr = redirect_addr_q;
 
-  // Present a taken branch in E1, which pushes its target on the next issue cycle
+  // Present a taken branch in E1 outside the drain; it pushes its target on the next issue cycle
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       e1_branch_q <= 1'b0;
     end else if (!stall) begin
-      e1_branch_q <= branch_free && !flush;
+      e1_branch_q <= branch_free && !flush && !drain_q;
     end
   end
 
@@ -202,14 +202,14 @@ module fdsp_fe_formal
     if (!stall) e1_target_q <= branch_target;
   end
 
-  // Age the branch queue on issue cycles; a return may restore a saved queue behind it
+  // Age the branch queue on issue cycles; a return restores a saved queue as DP builds its target
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       bq_valid_q <= '0;
     end else if (!stall) begin
       if (flush) begin
         bq_valid_q <= '0;
-      end else if (bq_valid_q[TAKE] && restore_free) begin
+      end else if (bq_valid_q[TAKE] && fe.take && restore_free) begin
         bq_valid_q <= restore_valid;
         bq_target_q <= restore_target;
       end else begin

@@ -6,7 +6,6 @@ depth 9
 abc bmc3
 
 [script]
-!sed -i 's/inout predec_t pd)/ref predec_t pd)/' rtl/fdsp_pkg.sv
 read_slang -D FORMAL --top fdsp_fe_formal -F rtl/fdsp_cluster.f formal/fdsp_formal_reset.sv formal/fdsp_fe_order_checker.sv formal/fdsp_fe_formal.sv
 prep -flatten -top fdsp_fe_formal
 
