@@ -30,6 +30,7 @@ module fdsp_dispatch
   logic [STREAMS-1:0] stream_second_valid;
   logic [STREAMS-1:0][WINDOW-1:0] stream_last;
   logic [STREAMS-1:0] stream_beyond;
+  logic [STREAMS-1:0] stream_available;
 
   logic sid;
   logic [SLOT_W-1:0] ptr;
@@ -43,19 +44,24 @@ module fdsp_dispatch
   slot_t [WINDOW-1:0] window;
   logic [WINDOW-1:0][31:0] window_word;
   logic [WINDOW-1:0] present;
+  // Slot addresses past the first are read by the bound checker only
+  // verilator lint_off UNUSEDSIGNAL
   logic [WINDOW-1:0][31:0] slot_addr;
+  // verilator lint_on UNUSEDSIGNAL
   route_t [WINDOW-1:0] route;
   logic [WINDOW-1:0] last;
   logic beyond_first;
 
   logic [WINDOW-1:0] member;
+  // The window's own packet end is read by the bound checker against the flop-based one
+  // verilator lint_off UNUSEDSIGNAL
   logic [WINDOW-1:0] closes;
+  // verilator lint_on UNUSEDSIGNAL
   logic [WINDOW-1:0] is_instr;
   logic [WINDOW-1:0] is_nop;
   logic [WINDOW-1:0] reads_cross;
   logic [WINDOW-1:0][2:0] unit_slot;
   logic [SIDES-1:0][31:0] side_target;
-  logic complete;
   logic chained_nine;
   logic available;
   logic [COUNT_BITS-1:0] size;
@@ -71,6 +77,7 @@ module fdsp_dispatch
   logic continuing;
   logic build_new;
   logic [NOP_BITS-1:0] nop_left_q;
+  logic [NOP_BITS-1:0] nop_rest;
   logic dc_branch_valid_q;
   logic dc_branch_side_q;
 
@@ -87,6 +94,18 @@ module fdsp_dispatch
       stream_second_count[s] = fe.xpkt[s][!first_pos].count;
       stream_second_valid[s] = fe.xpkt[s][!first_pos].valid;
       stream_beyond[s] = fe.slot_ptr[s] >= stream_count[s];
+
+      // Find a whole packet from the flops alone, since the stall tree waits for it: two
+      // expanded packets always hold one, and one packet does when eight slots remain or a
+      // p-bit from the pointer on is clear
+      stream_available[s] = first_valid && (stream_second_valid[s] ||
+          5'(stream_count[s]) >= 5'(fe.slot_ptr[s]) + 5'(PACKET_UNITS));
+      for (int j = 0; j < MAX_SLOTS; j++) begin
+        if (first_valid && SLOT_W'(j) >= fe.slot_ptr[s] && SLOT_W'(j) < stream_count[s] &&
+            !fe.xpkt[s][first_pos].slot[j].instr[0]) begin
+          stream_available[s] = 1'b1;
+        end
+      end
       for (int k = 0; k < WINDOW; k++) begin
         logic [INDEX_W-1:0] index;
         logic [INDEX_W-1:0] beyond;
@@ -143,9 +162,8 @@ module fdsp_dispatch
     end
   end
 
-  assign complete = |closes;
   assign chained_nine = member[WINDOW-1] && route[WINDOW-1].pbit;
-  assign available = complete || chained_nine;
+  assign available = stream_available[sid];
 
   always_comb begin
     size = '0;
@@ -194,6 +212,7 @@ module fdsp_dispatch
     packet.addr = slot_addr[0];
     packet.nop_count = 4'd1;
     packet.branch_target = side_target;
+    nop_rest = '0;
     if (undef_found) begin
       packet.cause = CAUSE_UNDEF;
     end else if (unit_conflict) begin
@@ -211,29 +230,51 @@ module fdsp_dispatch
         packet.uop[unit_slot[i]].instr = window_word[i];
       end
       // An undefined NOP count could read as a continuation, so it is left out
-      if (is_nop[i] && !route[i].undef) packet.nop_count = route[i].nop_count;
+      if (is_nop[i] && !route[i].undef) begin
+        packet.nop_count = route[i].nop_count;
+        nop_rest = NOP_BITS'(route[i].nop_count - 4'd1);
+      end
     end
   end
 
   // Add the displacement of each side's first .S slot
-  // Members are a prefix of the window, so the first .S slot of a side is the packet's own .S
-  // instruction whenever the packet has one, and the choice need not wait for the p-bit chain.
+  // Members are a prefix of the window, so the first .S slot of a side from the pointer on is
+  // the packet's own .S instruction whenever the packet has one. It is found in the expanded
+  // packets directly, which keeps the window read and the p-bit chain off the adder's inputs.
   always_comb begin
-    for (int side = 0; side < SIDES; side++) begin
-      logic [31:0] base;
-      logic [21:0] disp;
-      logic found;
-      base = '0;
-      disp = '0;
-      found = 1'b0;
-      for (int i = 0; i < WINDOW; i++) begin
-        if (!found && route[i].unit == UNIT_S && route[i].side == 1'(side)) begin
-          base = slot_addr[i];
-          disp = route[i].disp[21:0];
-          found = 1'b1;
+    logic [STREAMS-1:0][SIDES-1:0][31:0] base;
+    logic [STREAMS-1:0][SIDES-1:0][21:0] disp;
+    for (int s = 0; s < STREAMS; s++) begin
+      for (int side = 0; side < SIDES; side++) begin
+        logic found;
+        logic first_pos;
+        first_pos = fe.first_pos[s];
+        base[s][side] = '0;
+        disp[s][side] = '0;
+        found = 1'b0;
+        for (int j = 0; j < MAX_SLOTS; j++) begin
+          slot_t slot;
+          slot = fe.xpkt[s][first_pos].slot[j];
+          if (!found && SLOT_W'(j) >= fe.slot_ptr[s] && SLOT_W'(j) < stream_count[s] &&
+              slot.instr[F_UNIT_LO+:2] == UNIT_S && slot.instr[F_SIDE] == 1'(side)) begin
+            base[s][side] = {fe.xpkt[s][first_pos].addr, slot.offset, 1'b0};
+            disp[s][side] = {slot.instr[27:7], 1'b0};
+            found = 1'b1;
+          end
+        end
+        for (int j = 0; j < SECOND_SLOTS; j++) begin
+          slot_t slot;
+          slot = fe.xpkt[s][!first_pos].slot[j];
+          if (!found && slot.instr[F_UNIT_LO+:2] == UNIT_S && slot.instr[F_SIDE] == 1'(side)) begin
+            base[s][side] = {fe.xpkt[s][!first_pos].addr, slot.offset, 1'b0};
+            disp[s][side] = {slot.instr[27:7], 1'b0};
+            found = 1'b1;
+          end
         end
       end
-      side_target[side] = add_displacement(base, disp);
+    end
+    for (int side = 0; side < SIDES; side++) begin
+      side_target[side] = add_displacement(base[sid][side], disp[sid][side]);
     end
   end
 
@@ -302,7 +343,7 @@ module fdsp_dispatch
         issue.dc_pkt <= packet;
         dc_branch_valid_q <= branch_found;
         dc_branch_side_q <= branch_side;
-        nop_left_q <= NOP_BITS'(packet.nop_count - 4'd1);
+        nop_left_q <= nop_rest;
       end else begin
         // Starved in a drain cycle, which is an empty issue cycle
         issue.dc_pkt <= '0;
