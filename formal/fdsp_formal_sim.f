@@ -8,4 +8,6 @@ fdsp_control_checker.sv
 fdsp_stall_checker.sv
 fdsp_collision_checker.sv
 fdsp_collision_checkers.sv
+fdsp_fe_order_checker.sv
+fdsp_fe_order_sim.sv
 fdsp_formal_bind.sv
