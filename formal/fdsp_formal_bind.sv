@@ -6,8 +6,9 @@ bind fdsp_dispatch fdsp_dispatch_order_checker u_order_checker (
     .stall(issue.stall),
     .flush(dpctl.flush),
     .take(fe.take),
-    .take_count(fe.take_count),
-    .window(dpctl.tgt_due ? fe.tgt_slot : fe.cur_slot),
+    .valids(present),
+    .instr(window_word),
+    .addr(slot_addr),
     .dc_pkt(issue.dc_pkt)
 );
 
@@ -167,4 +168,24 @@ bind fdsp_pipe_ctrl fdsp_collision_checkers u_collision_checkers (
     .dc_dec(issue.dc_dec),
     .e1_dec(issue.e1_dec),
     .e1_pred(issue.e1_pred)
+);
+
+bind fdsp_cluster fdsp_fe_order_sim u_fe_order (
+    .clk(clk),
+    .rst_n(rst_n),
+    .boot_addr(boot_addr),
+    .pf_req_valid(pf_req_valid),
+    .pf_req_ready(pf_req_ready),
+    .pf_req_addr(pf_req_addr),
+    .pf_rsp_valid(pf_rsp_valid),
+    .pf_rsp_ready(pf_rsp_ready),
+    .pf_rsp_data(pf_rsp_data),
+    .stall(issue.stall),
+    .flush(dpctl.flush),
+    .redirect(dpctl.redirect),
+    .redirect_addr(dpctl.redirect_addr),
+    .tgt_due(dpctl.tgt_due),
+    .tgt_addr(dpctl.req_addr),
+    .take(fe.take),
+    .dc_pkt(issue.dc_pkt)
 );

@@ -365,15 +365,6 @@ package fdsp_pkg;
     logic store;
   } predec_t;
 
-  // One instruction slot after expansion
-  typedef struct packed {
-    logic valid;
-    logic [31:0] instr;
-    logic pbit;
-    logic [31:0] addr;
-    predec_t pd;
-  } slot_t;
-
   // One unit's share of an execute packet, routed in DP
   typedef struct packed {
     logic valid;
@@ -1044,6 +1035,215 @@ package fdsp_pkg;
     return word;
   endfunction
   // verilator lint_on UNUSEDSIGNAL
+
+  // Expanded slot: the canonical word with the slot's p-bit in bit 0
+  typedef struct packed {
+    logic [31:0] instr;
+    logic [3:0] offset;
+  } slot_t;
+
+  // Expanded fetch packet
+  typedef struct packed {
+    logic valid;
+    logic [31:5] addr;
+    logic [3:0] count;
+    slot_t [MAX_SLOTS-1:0] slot;
+  } xpkt_t;
+
+  // Slot of a header whose layout marks no compact word
+  localparam logic [31:0] UNDEF_SLOT = {CREG_RSVD, 28'd0, 1'b1};
+
+  // What DP needs of one slot to route and check it
+  typedef struct packed {
+    logic pbit;
+    logic is_nop;
+    logic [3:0] nop_count;
+    logic side;
+    unit_e unit;
+    logic xpath;
+    logic disp_branch;
+    logic [31:0] disp;
+    logic undef;
+  } route_t;
+
+  // Register alignment of an operand of the given width
+  function automatic logic misaligned(input logic [4:0] num, input width_e width);
+    return !reg_aligned(num, width);
+  endfunction
+
+  // The unit checks below read only their own fields of the word
+  // verilator lint_off UNUSEDSIGNAL
+
+  // Undefined encodings of the .L and .S units
+  function automatic logic ls_undefined(input logic [31:0] instr, input logic x);
+    logic [7:0] op;
+    logic [4:0] dst;
+    logic [4:0] src2;
+    logic [4:0] src1;
+    logic is_s;
+
+    op = instr[F_OP_LO+:8];
+    dst = instr[F_DST_LO+:5];
+    src2 = instr[F_SRC2_LO+:5];
+    src1 = instr[F_SRC1_LO+:5];
+    is_s = unit_e'(instr[F_UNIT_LO+:2]) == UNIT_S;
+
+    // Constant and displacement formats of .S
+    if (is_s && op[2:0] >= SFMT_MVKH) return 1'b0;
+
+    if (!is_s && op == OP_NOP) begin
+      return instr[16:13] == 4'd0 || instr[16:13] > 4'(MAX_NOP) || instr[31:17] != '0 ||
+          instr[12:4] != '0 || instr[F_SIDE];
+    end
+
+    if (ls_is_scalar_op(op)) return 1'b0;
+
+    if (ls_is_lane_op(op)) begin
+      if (op[7:3] != GRP_SHLV && op[7:3] != GRP_SHRAV && op[7:3] != GRP_SHRLV &&
+          misaligned(src1, W64)) begin
+        return 1'b1;
+      end
+      return misaligned(src2, W64) || misaligned(dst, W64);
+    end
+
+    if (ls_is_pack_op(op)) begin
+      if (op == OP_MVD || op == OP_UNPKLU || op == OP_UNPKHU || op == OP_UNPKL ||
+          op == OP_UNPKH) begin
+        if (src1 != '0) return 1'b1;
+      end else if (misaligned(src1, W64)) begin
+        return 1'b1;
+      end
+      return misaligned(src2, W64) || misaligned(dst, W64);
+    end
+
+    if (op == OP_FADD2 || op == OP_FSUB2) begin
+      return misaligned(src1, W64) || misaligned(src2, W64) || misaligned(dst, W64);
+    end
+    if (op == OP_INTSP || op == OP_SPINT) return src1 != '0;
+
+    if (is_s && op == OP_BREG) return dst != '0 || src1 != '0;
+    if (is_s && (op == OP_BIRP || op == OP_BNRP)) return dst != '0 || src1 != '0 || src2 != '0 || x;
+    if (is_s && op == OP_MVCTO) return !ctl_reg_writable(dst) || src1 != '0;
+    if (is_s && op == OP_MVCFR) return !ctl_reg_defined(src2) || src1 != '0 || x;
+    return 1'b1;
+  endfunction
+
+  // Undefined encodings of the .D unit
+  function automatic logic d_undefined(input logic [31:0] instr, input logic x);
+    logic [7:0] op;
+    mem_type_e mtype;
+    logic [4:0] dst;
+
+    op = instr[F_OP_LO+:8];
+    dst = instr[F_DST_LO+:5];
+    mtype = mem_type_e'(op[5:3]);
+
+    if (op[7]) begin
+      if (op[2:0] == 3'd3 || op[2:0] == 3'd7) return 1'b1;
+      if (op[6] && (mtype == LD_BU || mtype == LD_HU)) return 1'b1;
+      if (!op[6] && x) return 1'b1;
+      return (mtype == LD_DW || mtype == LD_NDW) && misaligned(dst, W64);
+    end
+
+    case (op)
+      OP_DADD, OP_DSUB, OP_DADDK, OP_DSUBK: return x;
+      OP_DMV: return x || instr[F_SRC1_LO+:5] != '0;
+      default: return 1'b1;
+    endcase
+  endfunction
+
+  // Undefined encodings of the .M unit
+  function automatic logic m_undefined(input logic [31:0] instr, input logic x);
+    logic [4:0] dst;
+    logic [4:0] src2;
+    logic [4:0] src1;
+    width_e src1_width;
+    width_e src2_width;
+    width_e dst_width;
+
+    dst = instr[F_DST_LO+:5];
+    src2 = instr[F_SRC2_LO+:5];
+    src1 = instr[F_SRC1_LO+:5];
+    src1_width = W128;
+    src2_width = W128;
+    dst_width = W128;
+
+    case (instr[F_OP_LO+:8])
+      OP_MPY4, OP_MPYU4, OP_MPYSU4, OP_CMPY2, OP_MPY32F2, OP_MPY32UF2, OP_FCMPY: begin
+        src1_width = W64;
+        src2_width = W64;
+      end
+      // The FIR window is the whole quad that holds the even pair src2
+      OP_FIRS4, OP_FIRS4A: return misaligned(src1, W64) || src2[0] || x || misaligned(dst, W128);
+      OP_MPYR8, OP_MPYUR8, OP_MPYL8, OP_DOTP4, OP_DOTP4A, OP_CMPYR4, OP_CMPYR4C, OP_MPY32L4,
+      OP_MPY32RH4, OP_FMPY4: ;
+      OP_CMATMPY, OP_CMATMPYA: src2_width = W64;
+      OP_CMATMPYR: begin
+        src2_width = W64;
+        dst_width = W64;
+      end
+      default: return 1'b1;
+    endcase
+
+    // Only a 64-bit src2 fits the cross path
+    if (x && src2_width != W64) return 1'b1;
+    return misaligned(src1, src1_width) || misaligned(src2, src2_width) ||
+        misaligned(dst, dst_width);
+  endfunction
+
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Slot address plus a 22-bit signed displacement, in carry-selected pieces
+  // Synthesis maps any sum to a ripple adder, too slow behind DP's window read, so the 17 middle
+  // bits are added for both carries and the ten upper bits only step by one.
+  function automatic logic [31:0] add_displacement(input logic [31:0] base,
+                                                   input logic [21:0] disp);
+    logic [5:0] low;
+    logic [17:0] middle_plain;
+    logic [17:0] middle_carried;
+    logic [17:0] middle;
+    logic [9:0] high;
+    low = {1'b0, base[4:0]} + {1'b0, disp[4:0]};
+    middle_plain = {1'b0, base[21:5]} + {1'b0, disp[21:5]};
+    middle_carried = {1'b0, base[21:5]} + {1'b0, disp[21:5]} + 18'd1;
+    middle = low[5] ? middle_carried : middle_plain;
+    case ({middle[17], disp[21]})
+      2'b10: high = base[31:22] + 1'b1;
+      2'b01: high = base[31:22] - 1'b1;
+      default: high = base[31:22];
+    endcase
+    return {high, middle[16:0], low[4:0]};
+  endfunction
+
+  // Routing decode of one canonical word
+  function automatic route_t route_decode(input logic [31:0] instr);
+    route_t route;
+    logic [2:0] creg;
+    logic [7:0] op;
+
+    creg = instr[F_CREG_LO+:3];
+    op = instr[F_OP_LO+:8];
+
+    route = '0;
+    route.pbit = instr[0];
+    route.side = instr[F_SIDE];
+    route.unit = unit_e'(instr[F_UNIT_LO+:2]);
+    route.is_nop = route.unit == UNIT_L && op == OP_NOP;
+    route.nop_count = instr[16:13];
+    route.disp_branch = route.unit == UNIT_S && op[2:0] == SFMT_BDISP;
+    route.disp = {{10{instr[27]}}, instr[27:7], 1'b0};
+
+    // The x bit exists only in the register formats
+    route.xpath = instr[F_X] && !(route.unit == UNIT_S && op[2:0] >= SFMT_MVKH);
+
+    case (route.unit)
+      UNIT_L, UNIT_S: route.undef = ls_undefined(instr, route.xpath);
+      UNIT_D: route.undef = d_undefined(instr, route.xpath);
+      default: route.undef = m_undefined(instr, route.xpath);
+    endcase
+    if (creg == CREG_RSVD || (creg == CREG_NONE && instr[F_Z])) route.undef = 1'b1;
+    return route;
+  endfunction
 
   // Offset shift of a .D access, the log of its size in bytes
   function automatic logic [1:0] mem_scale(input mem_type_e mem_type);
