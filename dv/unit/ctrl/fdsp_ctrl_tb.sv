@@ -759,6 +759,12 @@ module fdsp_ctrl_tb;
           default: begin
             entry.kind   = BR_NORMAL;
             entry.target = addr + 32'(4 * i) + pd[i].disp;
+
+            // Dispatch adds the displacement for the .S unit of the branch's side
+            if (pkt.branch_target[side] !== entry.target) begin
+              error($sformatf("branch at %08h: side %0d target %08h from dispatch, expected %08h",
+                              addr + 32'(4 * i), side, pkt.branch_target[side], entry.target));
+            end
           end
         endcase
         pushed.push_back(entry);
