@@ -225,7 +225,8 @@ $(BUILD)/mutants/%/result: $(BUILD)/test/$$(call mutant_test,$$*)/sim.result FOR
 	fi > $@
 	@echo "[mutant] $*: $$(cat $@)"
 
-# Elaborate the unchanged and the mutated unit, then compare them
+# Elaborate the unchanged and the mutated unit, then compare them. Where elaboration folds the
+# mutation away, the two netlists are the same file and need no proof.
 $(foreach id,$(MUTANT_PROOFS),$(BUILD)/mutants/$(id)/result): $(BUILD)/mutants/%/result: FORCE
 	@rm -rf $(@D) && mkdir -p $(@D) && cp -r rtl dv $(@D)/
 	@unit=$(patsubst equiv_%,%,$(MUTANT_TEST)); top=fdsp_$${unit}_equiv; wrapper=dv/mutants/$$top.sv; \
@@ -234,6 +235,8 @@ $(foreach id,$(MUTANT_PROOFS),$(BUILD)/mutants/$(id)/result): $(BUILD)/mutants/%
 	elif ! $(call EQUIV_REF,$$top,-F rtl/fdsp_cluster.f $$wrapper,$(@D)/gold.v) > $(@D)/gold.log 2>&1 || \
 	  ! (cd $(@D) && $(call EQUIV_REF,$$top,-F rtl/fdsp_cluster.f $$wrapper,gate.v)) > $(@D)/gate.log 2>&1; then \
 	  echo "no build"; \
+	elif cmp -s $(@D)/gold.v $(@D)/gate.v; then \
+	  echo "equivalent, the elaborated netlists are identical"; \
 	else \
 	  (cd $(@D) && timeout -k 10 $(EQUIV_TIMEOUT) eqy -j $(JOBS) -f -d eqy $(CURDIR)/dv/mutants/$(MUTANT_TEST).eqy) \
 	    > $(@D)/eqy.log 2>&1; status=$$?; \
