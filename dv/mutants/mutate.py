@@ -15,6 +15,7 @@ NOTICE = "# Deliberate test bugs. Each row is applied to a copy of rtl/ and neve
 CONTROL_UNITS = {"fdsp_fetch", "fdsp_expand", "fdsp_dispatch", "fdsp_pipe_ctrl", "fdsp_lsq", "fdsp_decode"}
 # The package is drawn from only by function (fdsp_pkg:decode_ls), and its decode functions are control
 CONTROL_FILES = CONTROL_UNITS | {"fdsp_pkg"}
+MAX_WAIVERS = 2
 SKIP_START = re.compile(
     r"^\s*(module|endmodule|import|input|output|inout|parameter|localparam|typedef|logic|wire|"
     r"function|endfunction|task|endtask|interface|modport|`)\b"
@@ -230,8 +231,26 @@ def apply(args):
     print(f"{row['id']}: {row['file']}:{number} {row['old']}  ->  {row['new']}")
 
 
+def read_waivers(path):
+    waivers = {}
+    if not os.path.exists(path):
+        return waivers
+    with open(path) as waiver_file:
+        for line in waiver_file:
+            if not line.strip() or line.startswith("#"):
+                continue
+            fields = line.rstrip("\n").split("\t")
+            if len(fields) != 2 or not fields[1].strip():
+                sys.exit(f"{path}: a waiver is an id and its reason, separated by a tab: {line.strip()}")
+            waivers[fields[0]] = fields[1].strip()
+    return waivers
+
+
 def report(args):
     counts = {}
+    waivers = read_waivers(args.waivers)
+    ids = {row["id"] for row in read_table(args.table)}
+    status = 0
     for row in read_table(args.table):
         result_path = os.path.join(args.results, row["id"], "result")
         if row["id"] not in args.ids:
@@ -240,13 +259,28 @@ def report(args):
             with open(result_path) as result_file:
                 result = result_file.read().strip()
         kind = result.split(",")[0].split(":")[0]
+
+        # A waived survivor counts apart, with its reason
+        if kind == "survived" and row["id"] in waivers:
+            kind = "waived"
+            result = f"waived, survived: {waivers[row['id']]}"
+        elif row["id"] in waivers:
+            print(f"{row['id']}: waived but {kind}, so the waiver is stale")
+            status = 1
         counts[kind] = counts.get(kind, 0) + 1
         print(f"{row['id']} {row['file']}:{row['line']} {row['operator']} [{row['test']}]: {result}")
+    for waived_id in sorted(set(waivers) - ids):
+        print(f"{waived_id}: waived but not in the table")
+        status = 1
+    if len(waivers) > MAX_WAIVERS:
+        print(f"{len(waivers)} waivers, at most {MAX_WAIVERS} are allowed")
+        status = 1
     print(", ".join(f"{count} {kind}" for kind, count in sorted(counts.items())) or "no mutants in the table")
     ran = sum(count for kind, count in counts.items() if kind != "pending")
-    not_killed = ran - counts.get("killed", 0) - counts.get("equivalent", 0)
-    print(f"{counts.get('killed', 0)} killed, {counts.get('equivalent', 0)} proven equivalent, {not_killed} not killed")
-    return 0 if ran > 0 and not_killed == 0 else 1
+    not_killed = ran - counts.get("killed", 0) - counts.get("equivalent", 0) - counts.get("waived", 0)
+    print(f"{counts.get('killed', 0)} killed, {counts.get('equivalent', 0)} proven equivalent, "
+          f"{counts.get('waived', 0)} waived, {not_killed} not killed")
+    return status if ran > 0 and not_killed == 0 else 1
 
 
 def main():
@@ -269,6 +303,7 @@ def main():
     apply_parser.add_argument("root")
 
     report_parser = commands.add_parser("report", help="summarize the results of make mutants")
+    report_parser.add_argument("--waivers", default="dv/mutants/waivers.tsv")
     report_parser.add_argument("table")
     report_parser.add_argument("results")
     report_parser.add_argument("ids", nargs="*")
