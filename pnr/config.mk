@@ -20,5 +20,9 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY_LB_ADDON = 0.15
 
+# Repair hold with a margin, because routed parasitics took the repaired
+# paths of the first layout 1.4 ps below zero at the fast corner
+export HOLD_SLACK_MARGIN = 15
+
 # Figures for the report reader
 export POST_FINAL_REPORT_TCL = $(PROJECT_DIR)/pnr/figures.tcl
