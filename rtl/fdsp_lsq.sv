@@ -24,7 +24,8 @@ module fdsp_lsq
     mem_type_e mem_type;
     logic [31:0] addr;
     logic [31:3] block_mask;
-    logic [WORD_W-1:0] wdata;
+    logic [PORT_BYTES-1:0] high_be;
+    logic [WORD_W-1:0] high_wdata;
     logic [4:0] dst;
   } access_t;
 
@@ -35,30 +36,30 @@ module fdsp_lsq
     logic [4:0] dst;
   } load_t;
 
+  // Access leaving E1
+  logic [OFFSET_W-1:0] in_offset;
+  logic [PORT_BYTES-1:0] in_size_mask;
+  logic [2*PORT_BYTES-1:0] in_be;
+  logic [2*WORD_W-1:0] in_wdata;
+
   // E2 access
   logic e2_valid;
   access_t e2;
-  logic first_done;
-  logic second_done;
   logic [OFFSET_W-1:0] e2_offset;
-  logic [PORT_BYTES-1:0] size_mask;
-  logic [2*PORT_BYTES-1:0] be_wide;
-  logic [2*WORD_W-1:0] wdata_wide;
   logic [31:3] next_word;
   logic e2_split;
-  logic first_pending;
-  logic second_pending;
-  logic first_left;
-  logic second_left;
   logic e2_busy;
 
-  // Data port
-  logic req;
+  // Data port, driven straight from the E2 port registers
+  logic e2_req;
+  logic e2_on_second;
+  logic e2_we;
+  logic [31:3] e2_word_addr;
+  logic [PORT_BYTES-1:0] e2_be;
+  logic [WORD_W-1:0] e2_wdata;
   logic gnt;
   logic granted;
-  logic [31:3] word_addr;
-  logic [PORT_BYTES-1:0] be;
-  logic [WORD_W-1:0] wdata;
+  logic step_second;
   logic rvalid;
 
   // Loads in E3 to E5
@@ -88,6 +89,21 @@ module fdsp_lsq
   width_e result_width;
   logic [WORD_W-1:0] result_data;
 
+  // Place the bytes of the new access on the port lanes
+  assign in_offset = lsq.addr[OFFSET_W-1:0];
+
+  always_comb begin
+    case (lsq.mem_type)
+      LD_B, LD_BU: in_size_mask = 8'h01;
+      LD_H, LD_HU: in_size_mask = 8'h03;
+      LD_W, LD_NW: in_size_mask = 8'h0F;
+      default: in_size_mask = 8'hFF;
+    endcase
+  end
+
+  assign in_be = {{PORT_BYTES{1'b0}}, in_size_mask} << in_offset;
+  assign in_wdata = {{WORD_W{1'b0}}, lsq.wdata} << {in_offset, 3'b000};
+
   // Accept a committed access into E2
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -103,66 +119,60 @@ module fdsp_lsq
       e2.mem_type <= lsq.mem_type;
       e2.addr <= lsq.addr;
       e2.block_mask <= lsq.block_mask;
-      e2.wdata <= lsq.wdata;
+      e2.high_be <= in_be[2*PORT_BYTES-1:PORT_BYTES];
+      e2.high_wdata <= in_wdata[2*WORD_W-1:WORD_W];
       e2.dst <= lsq.dst;
     end
   end
 
-  // Place the bytes on the port lanes
   assign e2_offset = e2.addr[OFFSET_W-1:0];
-
-  always_comb begin
-    case (e2.mem_type)
-      LD_B, LD_BU: size_mask = 8'h01;
-      LD_H, LD_HU: size_mask = 8'h03;
-      LD_W, LD_NW: size_mask = 8'h0F;
-      default: size_mask = 8'hFF;
-    endcase
-  end
-
-  assign be_wide = {{PORT_BYTES{1'b0}}, size_mask} << e2_offset;
-  assign wdata_wide = {{WORD_W{1'b0}}, e2.wdata} << {e2_offset, 3'b000};
-  assign e2_split = |be_wide[2*PORT_BYTES-1:PORT_BYTES];
+  assign e2_split  = e2.high_be != '0;
 
   // Step to the next word, or back to the block start past a circular block end
   assign next_word = (e2.addr[31:3] & ~e2.block_mask) | ((e2.addr[31:3] + 1'b1) & e2.block_mask);
 
-  // Present the first transfer, then the second of a split access
-  assign first_pending = !first_done;
-  assign second_pending = e2_split && !second_done;
-  assign req = e2_valid && (first_pending || second_pending);
-  assign word_addr = first_pending ? e2.addr[31:3] : next_word;
-  assign be = first_pending ? be_wide[PORT_BYTES-1:0] : be_wide[2*PORT_BYTES-1:PORT_BYTES];
-  assign wdata = first_pending ? wdata_wide[WORD_W-1:0] : wdata_wide[2*WORD_W-1:WORD_W];
-  assign granted = req && gnt;
-
-  assign mem.req = req;
-  assign mem.we = e2.store;
-  assign mem.addr = word_addr;
-  assign mem.be = be;
-  assign mem.wdata = wdata;
+  // Load the port registers with the first transfer of the new access in an issue cycle, and
+  // with the second transfer of a split access once its first is granted. A grant in a cycle
+  // that stalls for another reason drops the request, so it is neither repeated nor lost.
   assign gnt = mem.gnt;
+  assign granted = e2_req && gnt;
+  assign step_second = granted && !e2_on_second && e2_split;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      e2_req <= 1'b0;
+      e2_on_second <= 1'b0;
+    end else if (!stall) begin
+      e2_req <= lsq.valid;
+      e2_on_second <= 1'b0;
+    end else begin
+      e2_req <= e2_req && (!gnt || step_second);
+      e2_on_second <= e2_on_second || step_second;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!stall && lsq.valid) begin
+      e2_we <= lsq.store;
+      e2_word_addr <= lsq.addr[31:3];
+      e2_be <= in_be[PORT_BYTES-1:0];
+      e2_wdata <= in_wdata[WORD_W-1:0];
+    end else if (step_second) begin
+      e2_word_addr <= next_word;
+      e2_be <= e2.high_be;
+      e2_wdata <= e2.high_wdata;
+    end
+  end
+
+  assign mem.req = e2_req;
+  assign mem.we = e2_we;
+  assign mem.addr = e2_word_addr;
+  assign mem.be = e2_be;
+  assign mem.wdata = e2_wdata;
   assign rvalid = mem.rvalid;
 
   // Stall until the last transfer of the E2 access is granted
-  assign first_left = first_pending && !granted;
-  assign second_left = second_pending && !(granted && !first_pending);
-  assign e2_busy = e2_valid && (first_left || second_left);
-
-  // A grant in a cycle that stalls for another reason is remembered, so the
-  // transfer is neither repeated nor lost when E2 holds.
-  always_ff @(posedge clk) begin
-    if (!rst_n || !stall) begin
-      first_done  <= 1'b0;
-      second_done <= 1'b0;
-    end else if (granted) begin
-      if (first_pending) begin
-        first_done <= 1'b1;
-      end else begin
-        second_done <= 1'b1;
-      end
-    end
-  end
+  assign e2_busy = e2_req && (!gnt || step_second);
 
   // Carry loads through E3 to E5
   always_ff @(posedge clk) begin
