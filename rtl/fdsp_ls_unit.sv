@@ -70,7 +70,7 @@ module fdsp_ls_unit
       .clk(clk),
       .rst_n(rst_n),
       .stall(issue.stall),
-      .dc_enable(!dc_special),
+      .dc_enable(!dc_special && dc_move == MOVE_NONE),
       .dc_op(dc_op),
       .sat_mode(sat_mode),
       .src1(opnd.src1[63:0]),
@@ -79,17 +79,20 @@ module fdsp_ls_unit
       .saturated(lane_saturated)
   );
 
-  // Merge the .S moves
+  // Merge the .S moves, which leave the lane result at zero
+  logic [31:0] move_word;
   logic [63:0] result;
 
   always_comb begin
     case (move)
-      MOVE_MVK:  result = {32'd0, issue.e1_dec[SLOT].cst};
-      MOVE_MVKH: result = {32'd0, issue.e1_dec[SLOT].cst[31:16], opnd.src2[15:0]};
-      MOVE_MVC:  result = {32'd0, ctl.rd_data};
-      default:   result = lane_result;
+      MOVE_MVK:  move_word = issue.e1_dec[SLOT].cst;
+      MOVE_MVKH: move_word = {issue.e1_dec[SLOT].cst[31:16], opnd.src2[15:0]};
+      MOVE_MVC:  move_word = ctl.rd_data;
+      default:   move_word = '0;
     endcase
   end
+
+  assign result = lane_result | {32'd0, move_word};
 
   // Result register and its saturation event
   logic res_valid;
