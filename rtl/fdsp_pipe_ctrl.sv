@@ -515,10 +515,11 @@ module fdsp_pipe_ctrl
     end
   end
 
-  // Request the oldest pending target
+  // Request the oldest pending target, with the packets DP builds before it
   always_comb begin
     dpctl.req_valid = 1'b0;
     dpctl.req_addr  = '0;
+    dpctl.req_left  = 3'(BQ_PUSH);
     if (ctl_s2.br_valid) begin
       dpctl.req_valid = 1'b1;
       dpctl.req_addr  = e1_target(ctl_s2.br_kind, ctl_s2.br_target, irp_q, nrp_q);
@@ -531,6 +532,7 @@ module fdsp_pipe_ctrl
       if (bq_q[i].valid) begin
         dpctl.req_valid = 1'b1;
         dpctl.req_addr  = bq_q[i].target;
+        dpctl.req_left  = 3'(i - BQ_TAKE);
       end
     end
   end
@@ -628,10 +630,12 @@ module fdsp_pipe_ctrl
       // Flags set by edges in any cycle
       ifr_q <= (ifr_q & ~int_clear) | int_set;
       nmi_flag_q <= (nmi_flag_q && !nmi_clear) || nmi_edge;
-      efr_ierr_q <= (mvc_write_en[CR_EFR] ? mvc_value[CR_EFR][EFR_IERR] : efr_ierr_q) ||
-          (|rf_internal_error);
 
       if (!stall) begin
+        // Register-file collision flag
+        efr_ierr_q <= (mvc_write_en[CR_EFR] ? mvc_value[CR_EFR][EFR_IERR] : efr_ierr_q) ||
+            (|rf_internal_error);
+
         // Plain MVC writes
         if (mvc_write_en[CR_IER]) ier_q <= mvc_value[CR_IER][INT_LAST:INT_FIRST];
         if (mvc_write_en[CR_VTB]) vtb_q <= mvc_value[CR_VTB][31:9];
