@@ -16,7 +16,7 @@ module fdsp_cover
     // Packet that DP registers into DC, with the address of each routed slot
     input logic dp_load,
     input logic [PACKET_UNITS-1:0] dp_routed,
-    input slot_t [PACKET_UNITS-1:0] dp_window,
+    input logic [PACKET_UNITS-1:0][31:0] dp_slot_addr,
 
     // Register-file write ports, side A then side B
     input wres_t [NUM_WPORTS-1:0] write_a,
@@ -223,11 +223,11 @@ module fdsp_cover
     logic crosses;
     logic compact;
     crosses = 1'b0;
-    compact = dp_window[0].addr[1];
+    compact = dp_slot_addr[0][1];
     for (int s = 0; s < PACKET_UNITS; s++) begin
       if (dp_routed[s]) begin
-        if (dp_window[s].addr[31:5] != dp_window[0].addr[31:5]) crosses = 1'b1;
-        else if (dp_window[s].addr[1]) compact = 1'b1;
+        if (dp_slot_addr[s][31:5] != dp_slot_addr[0][31:5]) crosses = 1'b1;
+        else if (dp_slot_addr[s][1]) compact = 1'b1;
       end
     end
     dp_span = crosses && compact;
@@ -505,7 +505,7 @@ bind fdsp_cluster fdsp_cover u_cover (
     .dp_load(!issue.stall && !dpctl.flush && !dpctl.hold && !u_dispatch.continuing &&
              u_dispatch.available),
     .dp_routed(u_dispatch.is_instr),
-    .dp_window(u_dispatch.window),
+    .dp_slot_addr(u_dispatch.slot_addr),
     .write_a({
       wp_a_ld.res, wp_a_d.res, wp_a_m.res, wp_a_sf.res, wp_a_lf.res, wp_a_s.res, wp_a_l.res
     }),
