@@ -147,7 +147,7 @@ data memory, as the requirements state them.
 | Routed netlist from X, `loop_kernel` | passes, every control output known after reset | passes, no cycle with an unknown control output | `make pnr` |
 | Mutants | every one killed, at most two waived | 29 of 30 killed; m004 proved equivalent (after elaboration); none waived | `make mutants` |
 | Formal proofs | pass | dispatch order and packet size, result latency of .L, .S, .M, binary32 and .D/loads, load/store transfers under stall: all proved unbounded | `make formal` |
-| Line and branch coverage | 90% each | lines 97.5% and branches 95.2% of `rtl/` before exclusions, 100% after the 86 listed exclusions; all 71 cover points hit, without the data of the tests in `dv/known_failures.txt` | `make coverage` |
+| Line and branch coverage | 90% each | lines 97.3% (1863 of 1915) and branches 95.0% (782 of 823) of `rtl/` before exclusions, 100% of both after the 93 listed exclusions, all 71 cover points hit, all 106 cluster tests passed | `make coverage` |
 
 The random-wait program-memory runs are reported and not held to the requirements, which are
 stated for zero-wait memories. The program-memory model delivers about 0.43 fetch packets per
@@ -207,7 +207,11 @@ its reason.
   B IRP or B NRP in flight.
 - The formal proofs leave out the fetch unit and pipeline control, and prove the side-A units
   only; side B is checked by the same properties in simulation.
-- `make coverage` excludes 86 points, listed with reasons in `dv/coverage_waivers.txt`, most of
-  them branch arms that end in `return`, which Verilator 5.052 never counts.
+- `make coverage` excludes 93 points, listed with reasons in `dv/coverage_waivers.txt`. Of these,
+  53 are arms that end in `return`, which Verilator 5.052 never counts even when they are taken,
+  34 lie in functions that fold to constants during elaboration, and 6 are defaults and an
+  internal-error flag that no program can reach. The binary32 rounding module
+  (`rtl/fdsp_fp_round.sv`) is no longer instantiated in the cluster, so these figures leave it
+  out. Only its unit test `fp_round` runs it.
 - The equivalence proof of mutant m004 compares netlists after elaboration, so it relies on the
   elaborator folding the dead choice correctly.
