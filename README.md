@@ -30,27 +30,35 @@ lands at a fixed latency, counted in unstalled cycles, and the hardware never in
 The specification, written as a user guide, is [doc/interface.rst](doc/interface.rst): ports,
 protocols, pipeline, the instruction set and its encoding, control registers, exceptions, and
 every place where requests meet. [doc/design_review.rst](doc/design_review.rst) lists the cases
-found in the two reviews of the plan and what covers each. Software sees the control registers
+found in the reviews of the plan and what covers each. Software sees the control registers
 through [sw/fdsp_regs.h](sw/fdsp_regs.h).
 
 ## Features
 
-- Fetch of 256-bit fetch packets over valid/ready with any number of wait states, an eight-entry
-  stream-tagged fetch buffer, and prefetch of the oldest pending branch target and its successor.
+- Fetch of 256-bit fetch packets over valid/ready with any number of wait states, every port
+  driven from a flop, an eight-entry stream-tagged fetch buffer, and requests in the order
+  dispatch uses them: the current stream while it holds fewer packets than the oldest branch has
+  cycles left, then that branch's target and its next three packets.
+- Two expanded fetch packets of canonical 32-bit words per stream, an eight-slot dispatch window
+  read through one multiplexer per position, a stream switch by selection, and full decode of
+  each unit slot in DC.
 - Fetch-packet headers with 16-bit compact instructions (up to 14 instructions in a fetch packet),
   and execute packets that span two fetch packets.
 - Dispatch of one execute packet of up to eight instructions per cycle, multi-cycle NOP, and
   precise exceptions for undefined encodings, unit conflicts, cross-path conflicts, write
   collisions (predicate aware, against writes in flight) and return conflicts.
 - Two register files of 32 x 32 flops with single, pair and quad reads and seven write ports each,
-  bypass from the result registers and a late select in E1, and one 64-bit cross path each way.
+  bypass from the result registers, a late select in E1 decided in DC, and one 64-bit cross path
+  each way.
 - .L and .S units: 32-bit scalar instructions, 8-, 16- and 32-bit lane instructions in saturating
   or wrapping lane mode with a sticky saturation flag, pack and unpack (including the rounding,
   saturating pack), bit fields, and a four-stage binary32 pipe (two-lane add and subtract,
-  int32 conversions) with all IEEE 754 rounding modes, subnormals and sticky flags.
+  int32 conversions) with all IEEE 754 rounding modes, subnormals and sticky flags, which land
+  one cycle after their result.
 - .S branches (PC-relative, register, `B IRP`, `B NRP`) with five delay slots and up to five
   branches in flight, `MVK`, `MVKH` and `MVC`.
-- .M units of sixteen shared 17x17 tiles in four stages: 16x16 multiplies, dot products, the
+- .M units of sixteen shared 17x17 Booth tiles in four stages, each tile leaving its product in
+  carry-save form for one carry-propagate add per result in E3: 16x16 multiplies, dot products, the
   sliding-window FIR step, complex multiplies, the 1x2 by 2x2 complex matrix product, 32x32
   multiplies, four binary32 multiplies and the binary32 complex multiply, with accumulating forms
   that chain in consecutive cycles.
