@@ -87,7 +87,7 @@ make lint elab kernels coverage formal mutants test
 | `make kernels` | The FIR, matrix-vector and complex binary32 FIR kernels (`make fir`, `make matvec`, `make cfir`), checked against generated results, with their throughput beside the requirement |
 | `make coverage` | Line and branch coverage of `rtl/` over the cluster tests, and the cover points of `dv/tb/fdsp_cover.sv` |
 | `make formal` | SymbiYosys proofs of `formal/`, and the same properties bound into cluster tests in the simulator |
-| `make mutants` | The 30 deliberate one-line faults of `dv/mutants/mutants.tsv`, each applied to a copy of `rtl/` and run against its test |
+| `make mutants` | The deliberate one-line faults of `dv/mutants/mutants.tsv`, each applied to a copy of `rtl/` and run against its test, or compared with the design after elaboration where its row names an equivalence proof |
 
 Outside CI you can run `make synth`, which synthesizes the cluster at the slow corner and
 reports the worst path of each pipeline stage into `build/synth/`, with the cells and flops of
@@ -153,7 +153,7 @@ data memory, as the requirements state them.
 | Layout, size | none | core 73,426 um2 (271 um square), 371,890 cells without fill and taps, 28,933 flops, utilization 61.0% | `make pnr` |
 | Routed netlist against the RTL | proved equal | equivalent (mode replace, registers free), 29 minutes on three cores | `make pnr` (its proof step, run alone, see Known issues) |
 | Routed netlist from X, `loop_kernel` | passes, every control output known after reset | passes, no cycle with an unknown control output | `make pnr` |
-| Mutants | every one killed, at most two waived | 29 of 30 killed; m004 proved equivalent (after elaboration); none waived | `make mutants` |
+| Mutants | every one killed, at most two waived | 106 rows, from 8 to 11 in each unit and 53 in control logic: 101 killed, 3 proved equivalent (m088, m105, m120), 2 waived (m108, m111); 1 min 45 s with three jobs | `make mutants` |
 | Formal proofs | pass | dispatch order and packet size, result latency of .L, .S, .M, binary32 and .D/loads, load/store transfers under stall: all proved unbounded | `make formal` |
 | Line and branch coverage | 90% each | lines 97.3% (1863 of 1915) and branches 95.0% (782 of 823) of `rtl/` before exclusions, 100% of both after the 93 listed exclusions, all 71 cover points hit, all 106 cluster tests passed | `make coverage` |
 
@@ -221,5 +221,11 @@ its reason.
   internal-error flag that no program can reach. The binary32 rounding module
   (`rtl/fdsp_fp_round.sv`) is no longer instantiated in the cluster, so these figures leave it
   out. Only its unit test `fp_round` runs it.
-- The equivalence proof of mutant m004 compares netlists after elaboration, so it relies on the
-  elaborator folding the dead choice correctly.
+- The three equivalent mutants elaborate to netlists identical to the design's, which the mutant
+  rule takes as their proof, so it relies on the elaborator folding each change correctly. For a
+  netlist that differs, the rule runs the unit's eqy script instead.
+- Mutants m108 and m111 of dispatch survive and are waived, with their reasons in
+  `dv/mutants/waivers.tsv`. Each changes only a dispatch output that no consumer reads at that
+  time, which was found by reading the RTL, and no proof of the whole cluster was tried.
+- Rows are drawn per unit by `dv/mutants/mutate.py draw --quota`, and a row leaves the table only
+  when it does not build or its line is gone, as the commit that drops it says.
