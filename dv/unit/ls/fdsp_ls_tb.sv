@@ -1061,6 +1061,8 @@ module fdsp_ls_tb;
         "SPACK"
     };
 
+    // Hold reset through the decode check, which takes simulated time
+    rst_n = 1'b0;
     probe_uop = '0;
     check_decode();
 
