@@ -141,20 +141,21 @@ data memory, as the requirements state them.
 
 | Figure | Requirement | Measured | Target |
 |---|---|---|---|
-| 64-tap real 16-bit FIR over 1,024 outputs | at least 30 MACs per cycle | 31.78 with zero-wait program memory; 26.25 with random-wait program memory (435 fetch stall cycles) | `make fir` |
-| Complex 16-bit matrix-vector | at least 90% of two complex matrix products per cycle | 96.6% with zero-wait program memory (7 fetch stall cycles); 60.5% with random-wait program memory | `make matvec` |
-| Complex binary32 FIR | at least 7.5 multiplies per cycle | 7.87 with zero-wait program memory (15 fetch stall cycles); 4.60 with random-wait program memory | `make cfir` |
+| 64-tap real 16-bit FIR over 1,024 outputs | at least 30 MACs per cycle | 31.78 with zero-wait program memory (0 fetch stall cycles); 28.41 with random-wait program memory (245 stall cycles) | `make fir` |
+| Complex 16-bit matrix-vector | at least 90% of two complex matrix products per cycle | 97.9% with zero-wait program memory (0 fetch stall cycles); 68.6% with random-wait program memory (223 stall cycles) | `make matvec` |
+| Complex binary32 FIR | at least 7.5 multiplies per cycle | 7.90 with zero-wait program memory (0 fetch stall cycles); 4.62 with random-wait program memory (2,940 stall cycles) | `make cfir` |
 | Interrupt to first handler packet, no branch in flight | within 16 cycles | 8 cycles; 15 with an 8-cycle NOP in progress | `make test` (`top_irq_latency`) |
-| Synthesis, ASAP7 RVT, slow corner, 2.5 ns | no negative setup slack | 0 ps by the synthesis tool's layout estimate; -368 ps (E3 and E4 of .M) with ideal clocks before buffering; 254,679 cells, 27,013 flops, 34,206 um2 | `make synth` |
-| Front end in synthesis | none | 73,873 of the 254,679 cells and 10,755 of the 27,013 flops (`u_fetch` 6,602 and 2,481, `u_expand` 64,545 and 7,876, `u_dispatch` 2,726 and 398) | `make synth` |
-| Layout, setup at WC, 2.5 ns | no negative setup slack | worst +20.8 ps, total negative slack 0 | `make pnr` |
-| Layout, hold at BC | no negative hold slack | worst -1.37 ps, total -21.8 ps (missed, see Known issues); +43.5 ps at WC | `make pnr` |
+| Synthesis, ASAP7 RVT, slow corner, 2.5 ns | no negative setup slack | +27 ps by the synthesis tool's layout estimate; with ideal clocks before buffering every path group is positive but E3_E4_M (-204.0 ps, the binary32 normalization and rounding of .M in E4); 211,277 cells, 21,355 flops, 28,243 um2 | `make synth` |
+| Path groups before repair | no negative slack | fetch_PG_PX +57.6, DP +6.5, DC +231.4, E1_integer +8.3, E1_address +48.2, E1_M_steer +168.5, E2_M_tile +618.0, E3_E4_M -204.0, binary32_M +10.3, binary32_LS +183.8, E2_E5_load +420.8, writeback +895.6, pipe_ctrl +302.4, stall_tree +234.3, reset +812.0, inputs +950.8, outputs +1589.6 (ps) | `make synth` |
+| Front end in synthesis | at most 5,000 flops | 33,817 of the 211,277 cells and 4,792 flops (`u_fetch` 7,562 and 2,316, `u_expand` 12,533 and 2,139, `u_dispatch` 13,722 and 337) | `make synth` |
+| Layout, setup, 2.5 ns | no negative setup slack | worst +94.2 ps at WC, +988.6 ps at BC, total negative slack 0 | `make pnr` |
+| Layout, hold | no negative hold slack | worst +8.9 ps at BC, +67.0 ps at WC, total negative slack 0 | `make pnr` |
 | Layout, routing | every net routed, no DRC violation | 0 unrouted nets, 0 routing DRC violations | `make pnr` |
-| Layout, size | none | core 73,426 um2 (271 um square), 371,890 cells without fill and taps, 28,933 flops, utilization 61.0% | `make pnr` |
-| Routed netlist against the RTL | proved equal | equivalent (mode replace, registers free), 29 minutes on three cores | `make pnr` (its proof step, run alone, see Known issues) |
-| Routed netlist from X, `loop_kernel` | passes, every control output known after reset | passes, no cycle with an unknown control output | `make pnr` |
+| Layout, size | none | core 56,377 um2, cell area 35,343 um2, utilization 62.7%, 294,457 cells without fill and taps, 21,069 flops | `make pnr` |
+| Routed netlist against the RTL | proved equal | PNR_EQUIV | `make pnr` |
+| Routed netlist from X, `loop_kernel` | passes, every control output known after reset | PNR_SIM | `make pnr` |
+| Formal proofs | pass | result latency of every .L, .S, .M, binary32 and .D/load unit of both sides and load/store transfers under stall, proved unbounded; pipeline control (entries only at boundaries and never during a return, annulled packets, stall hold, write collisions) at small sizes, unbounded; fetch, expansion and dispatch in program order with nothing skipped or repeated, bounded at nine cycles from reset | `make formal` |
 | Mutants | every one killed, at most two waived | 106 rows, from 8 to 11 in each unit and 53 in control logic: 101 killed, 3 proved equivalent (m088, m105, m120), 2 waived (m108, m111); 1 min 45 s with three jobs | `make mutants` |
-| Formal proofs | pass | dispatch order and packet size, result latency of .L, .S, .M, binary32 and .D/loads, load/store transfers under stall: all proved unbounded | `make formal` |
 | Line and branch coverage | 90% each | lines 97.3% (1863 of 1915) and branches 95.0% (782 of 823) of `rtl/` before exclusions, 100% of both after the 93 listed exclusions, all 71 cover points hit, all 106 cluster tests passed | `make coverage` |
 
 The random-wait program-memory runs are reported and not held to the requirements, which are
@@ -166,46 +167,35 @@ cycle there, less than the kernels need.
 Each line is a known failure, a missed or unconfirmed target, or a weakness of the checks, with
 its reason.
 
-- `fe_switch_full_rate` fails (listed in `dv/known_failures.txt`): a branch into a target stream
-  that needs a new fetch packet every cycle loses 2 cycles in 4 branches with zero-wait program
-  memory, because only the target and its successor are fetched ahead of the current stream. The
-  plan's switch at no cost is therefore not met. The same effect makes the matrix-vector and
-  complex FIR loops stall one cycle at every second loop-back (7 and 15 stall cycles).
-- With random-wait program memory the kernels reach 26.25 MACs per cycle, 60.5% and 4.60
+- Synthesis misses the clock before repair in one path group, E3_E4_M, at -204.0 ps
+  (`make synth`): the binary32 normalization and rounding of the .M units in E4 into the result
+  register. The .M unit alone showed +130.8 ps in that stage, so the miss comes with the
+  cluster's placement of the path, and two rebalancing attempts of E3 and E4 did not close it in
+  the whole cluster. The synthesis tool's layout estimate meets the clock with +27 ps, and the
+  layout met setup (see below). Figures before repair moved by up to about 150 ps between
+  synthesis runs of nearly the same RTL.
+- Normal binary32 products of .M are rounded in E4 and not in E3 with a compound adder as the
+  plan suggests, because the failing E4 path was the subnormal case, which stays in E4 either
+  way.
+- The layout figures come from `make pnr` on the RTL before the last change to the .L/.S lanes
+  (E1 controls registered in DC) and to the data ports (requests driven from flops). `make pnr`
+  has not been run on the final RTL, whose `make synth` figures are given above. An earlier
+  layout without a hold margin missed hold at the fast corner by 1.37 ps.
+PNR_ISSUES- The fetch, expansion and dispatch proof (`make formal`, job `fe`) is bounded at nine cycles
+  from reset, which reaches a redirect but no stream switch. Switches, several branches in flight
+  and a full fetch buffer are checked only by the same properties bound into cluster tests. The
+  dispatch harness on free expanded packets (`formal/dispatch.sby`) is not run, because its
+  induction did not finish in about 1,000 s on the rebuilt dispatcher.
+- Pipeline control is proved only at small sizes (five unit slots, registers 0 to 7, and four
+  slots with registers 0 to 3 for write collisions). The collision proof shows that every double
+  landing is flagged, not that nothing else is, and the register proof lets IFR flags rise after
+  an entry.
+- With random-wait program memory the kernels reach 28.41 MACs per cycle, 68.6% and 4.62
   multiplies per cycle. The program-memory model then delivers less than one fetch packet per
-  cycle, fewer than the loops consume.
-- Synthesis meets the clock by its layout estimate with no time to spare (0 ps). With ideal
-  clocks before buffering, seven of the seventeen path groups of `make synth` are negative, the
-  worst being the E3 and E4 stages of .M (-368 ps), `rst_n` into the expansion windows
-  (-263 ps), the E1 stage of .L and .S (-228 ps) and the fetch-to-expansion path (-205 ps).
-  After layout of the earlier RTL, setup was met at the slow corner with +20.8 ps (`make pnr`).
-- `make pnr` fails on hold at the fast corner: -1.37 ps worst and -21.8 ps in total after
-  extraction of the routed layout, the worst at the E2 product registers of the .M units
-  (`u_m2.product[195]`, whose enable holds its value through one gate back to its own input).
-  Hold was repaired to zero on the global route's estimate, and the routed wires took it back
-  below. A margin for the hold repair (`HOLD_SLACK_MARGIN`) has not been tried.
-- The layout figures were measured on the RTL before the DC decode stage, the rebalanced
-  binary32 add pipe, the registered flag events, the narrower late select of E1 and the
-  carry-save .M tiles were merged.
-  That RTL gave 275,007 cells, 28,975 flops and 36,795 um2 in `make synth`, with +7 ps by the
-  estimate. `make pnr` has not been run on the current RTL.
-- In the one full run of `make pnr`, the proof step stopped at a job file that the equivalence
-  checker refused. The step was fixed and then run alone on the netlist written from the global
-  route's database, which differs from the routed netlist only in its first comment line, and
-  against the same RTL. That proof passed, but no run of `make pnr` has passed all its steps.
-- The layout figures come from the netlist of `make synth` before it grouped the cells by module.
-  The grouped netlist has the same cells, area and path-group slacks, but the cells of the glue
-  logic have new names, so `make pnr` on it lays it out again, and that run has not been made.
-- The .M units round normal binary32 products in E4 and not in E3 as the plan suggests; the
-  unit's synthesis estimate left +51 ps there.
-- The front end is 73,873 of the 254,679 cells (`make synth`), and the expansion unit alone is
-  64,545 of them.
+  cycle, fewer than the loops consume. These runs are reported and not held to the requirements.
 - The 64-tap FIR kernel does not follow the plan's schedule, which needs more pair loads than
   the .D units have slots with the FIR window as specified. It runs two output groups per side
   instead.
-- `top_random_illegal_header_s1` to `_s3` fail (listed in `dv/known_failures.txt`): a fetch
-  packet whose header has layout field 0 is expanded as seven 32-bit body words, and its packets
-  issue. The specification makes each of its eight slots an undefined encoding.
 - The reference model sets EFR bit 31 only when two of its own writes land on one register,
   which legal programs never do. A double write by the design is reported by the monitor as an
   unexpected register write, so no test sees the bit set by hardware.
@@ -213,14 +203,15 @@ its reason.
   view: "stall" means stall cycles right before the boundary packet, "multi-cycle NOP" an
   interrupt that was held by a NOP's empty cycles, and "return in flight" one that was held by a
   B IRP or B NRP in flight.
-- The formal proofs leave out the fetch unit and pipeline control, and prove the side-A units
-  only; side B is checked by the same properties in simulation.
+- The specification does not say in which cycle EFR bit 31 becomes visible to an MVC read.
 - `make coverage` excludes 93 points, listed with reasons in `dv/coverage_waivers.txt`. Of these,
   53 are arms that end in `return`, which Verilator 5.052 never counts even when they are taken,
   34 lie in functions that fold to constants during elaboration, and 6 are defaults and an
   internal-error flag that no program can reach. The binary32 rounding module
   (`rtl/fdsp_fp_round.sv`) is no longer instantiated in the cluster, so these figures leave it
   out. Only its unit test `fp_round` runs it.
+- The binary32 rounding module `rtl/fdsp_fp_round.sv` is still in the shipped file list with
+  its unit test, although neither the .L/.S nor the .M binary32 pipe instantiates it any more.
 - The three equivalent mutants elaborate to netlists identical to the design's, which the mutant
   rule takes as their proof, so it relies on the elaborator folding each change correctly. For a
   netlist that differs, the rule runs the unit's eqy script instead.
@@ -228,4 +219,7 @@ its reason.
   `dv/mutants/waivers.tsv`. Each changes only a dispatch output that no consumer reads at that
   time, which was found by reading the RTL, and no proof of the whole cluster was tried.
 - Rows are drawn per unit by `dv/mutants/mutate.py draw --quota`, and a row leaves the table only
-  when it does not build or its line is gone, as the commit that drops it says.
+  when it does not build or its line is gone, as the commit that drops it says. Rows m001, m005,
+  m011, m020, m024 and m029 are the exception: when their lines were rewritten, they were moved
+  by hand onto the new lines with a new old and new text, instead of leaving the table and being
+  drawn again.
