@@ -112,7 +112,8 @@ Setup is timed at the slow corner (WC, 0.63 V, 100 C) and hold at the fast corne
 25 C), both with the RVT cells. The clock is 2,500 ps with 50 ps of uncertainty. Every input and
 output has a minimum delay of 0 and a maximum delay of 30% of the period. The exceptions are the
 data grants and `l1d_stall`, which come from flops in the memory and have 25%, and `boot_addr`,
-which is a static strap and has a false path.
+which is a static strap and has a false path. Hold is repaired with a margin of 15 ps
+(`HOLD_SLACK_MARGIN`), because routed wires took an earlier layout repaired to zero below it.
 
 After the layout, `make pnr` runs three checks and fails if any of them fails:
 
@@ -130,9 +131,8 @@ After the layout, `make pnr` runs three checks and fails if any of them fails:
    enables of a request are known while it is asserted. The test passes on the final memory
    contents and the done code, as in RTL runs.
 
-`build/pnr/summary.txt` holds the results of all three. On four cores of a machine shared with
-other work, the layout took about 90 minutes, most of it in global placement (20 minutes) and in
-the clock tree step with its hold repair (27 minutes).
+`build/pnr/summary.txt` holds the results of all three. On six cores of a machine shared with
+other work, the layout took about 18 minutes and the equivalence proof about 5.
 
 ## Measured results
 
@@ -152,8 +152,8 @@ data memory, as the requirements state them.
 | Layout, hold | no negative hold slack | worst +8.9 ps at BC, +67.0 ps at WC, total negative slack 0 | `make pnr` |
 | Layout, routing | every net routed, no DRC violation | 0 unrouted nets, 0 routing DRC violations | `make pnr` |
 | Layout, size | none | core 56,377 um2, cell area 35,343 um2, utilization 62.7%, 294,457 cells without fill and taps, 21,069 flops | `make pnr` |
-| Routed netlist against the RTL | proved equal | PNR_EQUIV | `make pnr` |
-| Routed netlist from X, `loop_kernel` | passes, every control output known after reset | PNR_SIM | `make pnr` |
+| Routed netlist against the RTL | proved equal | equivalent (mode replace, registers free) | `make pnr` |
+| Routed netlist from X, `loop_kernel` | passes, every control output known after reset | passes, no cycle with an unknown control output | `make pnr` |
 | Formal proofs | pass | result latency of every .L, .S, .M, binary32 and .D/load unit of both sides and load/store transfers under stall, proved unbounded; pipeline control (entries only at boundaries and never during a return, annulled packets, stall hold, write collisions) at small sizes, unbounded; fetch, expansion and dispatch in program order with nothing skipped or repeated, bounded at nine cycles from reset | `make formal` |
 | Mutants | every one killed, at most two waived | 106 rows, from 8 to 11 in each unit and 53 in control logic: 101 killed, 3 proved equivalent (m088, m105, m120), 2 waived (m108, m111); 1 min 45 s with three jobs | `make mutants` |
 | Line and branch coverage | 90% each | lines 97.3% (1863 of 1915) and branches 95.0% (782 of 823) of `rtl/` before exclusions, 100% of both after the 93 listed exclusions, all 71 cover points hit, all 106 cluster tests passed | `make coverage` |
@@ -181,7 +181,7 @@ its reason.
   (E1 controls registered in DC) and to the data ports (requests driven from flops). `make pnr`
   has not been run on the final RTL, whose `make synth` figures are given above. An earlier
   layout without a hold margin missed hold at the fast corner by 1.37 ps.
-PNR_ISSUES- The fetch, expansion and dispatch proof (`make formal`, job `fe`) is bounded at nine cycles
+- The fetch, expansion and dispatch proof (`make formal`, job `fe`) is bounded at nine cycles
   from reset, which reaches a redirect but no stream switch. Switches, several branches in flight
   and a full fetch buffer are checked only by the same properties bound into cluster tests. The
   dispatch harness on free expanded packets (`formal/dispatch.sby`) is not run, because its
