@@ -212,6 +212,9 @@ its reason.
   out. Only its unit test `fp_round` runs it.
 - The binary32 rounding module `rtl/fdsp_fp_round.sv` is still in the shipped file list with
   its unit test, although neither the .L/.S nor the .M binary32 pipe instantiates it any more.
+- `rtl/fdsp_pkg.sv` still holds the former pre-decode function (`predecode` and its `predec_t`),
+  which no RTL module calls any more. The unit testbenches of .L/.S, .D and pipeline control use
+  it as a second decoder, against which they check the DC decode.
 - The three equivalent mutants elaborate to netlists identical to the design's, which the mutant
   rule takes as their proof, so it relies on the elaborator folding each change correctly. For a
   netlist that differs, the rule runs the unit's eqy script instead.
