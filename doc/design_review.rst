@@ -85,7 +85,7 @@ First review
      - DP with extraction, routing and every check in one stage is about 4.1 ns
      - serious
      - DP keeps only a routing decode of each window slot, full decode and the tracker check move to DC, predicate-aware collision and annulment to E1
-     - ``make synth``: the DP group has +234 ps of slack with ideal clocks before buffering
+     - ``make synth``: the DP group has +6.5 ps and the DC group +231.4 ps of slack with ideal clocks before buffering
    * - 14
      - Writing the file and bypassing into DC in the cycle of the result puts about 2.5 ns in one stage
      - serious
