@@ -62,11 +62,15 @@ module fdsp_l1d_model
   wait_profile_e profile = WAIT_ZERO;
   int grant_percent = 70;
   int stall_percent = 4;
+  int max_response_wait = MAX_RESPONSE_WAIT;
+  int hold_percent = 0;
+  int max_hold = 0;
   bit bank_conflicts = 1'b0;
 
   access_t ordered[$];
   response_t responses[PORTS][$];
   int stall_left = 0;
+  int hold_left = 0;
   longint cycle = 0;
 
   // Stall burst scheduled by a store to BURST_ADDR
@@ -116,6 +120,18 @@ module fdsp_l1d_model
     rng = new(seed ^ 32'h1D0_0002);
     profile = wait_profile;
     bank_conflicts = wait_profile != WAIT_ZERO;
+
+    // Take the random profile's figures from plusargs. A hold keeps both grants low
+    // for up to max_hold cycles, and starts in hold_percent of the cycles without one.
+    void'($value$plusargs("GRANT_PERCENT=%d", grant_percent));
+    void'($value$plusargs("STALL_PERCENT=%d", stall_percent));
+    void'($value$plusargs("DATA_MAX_WAIT=%d", max_response_wait));
+    void'($value$plusargs("GRANT_HOLD_PERCENT=%d", hold_percent));
+    void'($value$plusargs("GRANT_HOLD_MAX=%d", max_hold));
+    if (profile != WAIT_ZERO && (grant_percent != 70 || stall_percent != 4 ||
+        max_response_wait != MAX_RESPONSE_WAIT || hold_percent != 0))
+      $display("l1d: grants %0d%% of cycles, stalls %0d%%, load data after up to %0d cycles, grant holds of up to %0d cycles in %0d%%",
+               grant_percent, stall_percent, max_response_wait, max_hold, hold_percent);
   endtask
 
   // Load and read contents
@@ -152,7 +168,7 @@ module fdsp_l1d_model
   function automatic int draw_response_delay();
     if (profile == WAIT_ZERO) return 0;
     if (rng.chance(50)) return 0;
-    return rng.range(1, MAX_RESPONSE_WAIT);
+    return rng.range(1, max_response_wait);
   endfunction
 
   // Apply one access to the array
@@ -321,6 +337,7 @@ module fdsp_l1d_model
       db_gnt    <= profile == WAIT_ZERO;
       l1d_stall <= 1'b0;
       stall_left = 0;
+      hold_left = 0;
       burst_delay = -1;
       burst_stall_left = 0;
       burst_hold_left = 0;
@@ -403,8 +420,12 @@ module fdsp_l1d_model
         db_gnt <= burst_hold_left == 0;
         l1d_stall <= burst_stall_left > 0;
       end else begin
-        da_gnt <= ordered.size() < MAX_QUEUED && burst_hold_left == 0 && rng.chance(grant_percent);
-        db_gnt <= ordered.size() < MAX_QUEUED && burst_hold_left == 0 && rng.chance(grant_percent);
+        if (hold_left > 0) hold_left = hold_left - 1;
+        else if (hold_percent > 0 && rng.chance(hold_percent)) hold_left = rng.range(1, max_hold);
+        da_gnt <= ordered.size() < MAX_QUEUED && burst_hold_left == 0 && hold_left == 0 &&
+            rng.chance(grant_percent);
+        db_gnt <= ordered.size() < MAX_QUEUED && burst_hold_left == 0 && hold_left == 0 &&
+            rng.chance(grant_percent);
         if (stall_left > 0) begin
           stall_left = stall_left - 1;
         end else if (rng.chance(stall_percent)) begin

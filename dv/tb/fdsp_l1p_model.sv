@@ -25,6 +25,7 @@ module fdsp_l1p_model
   fdsp_rng rng;
   wait_profile_e profile = WAIT_ZERO;
   int ready_percent = 60;
+  int max_wait = MAX_WAIT;
 
   // Accepted requests waiting for their response
   logic [31:5] pending_addr[$];
@@ -63,6 +64,13 @@ module fdsp_l1p_model
   task automatic configure(input int unsigned seed, input wait_profile_e wait_profile);
     rng = new(seed ^ 32'h1F0_0001);
     profile = wait_profile;
+
+    // Take the random profile's figures from plusargs
+    void'($value$plusargs("FETCH_READY_PERCENT=%d", ready_percent));
+    void'($value$plusargs("FETCH_MAX_WAIT=%d", max_wait));
+    if (profile != WAIT_ZERO && (ready_percent != 60 || max_wait != MAX_WAIT))
+      $display("l1p: request ready %0d%% of cycles, responses after up to %0d cycles", ready_percent,
+               max_wait);
   endtask
 
   // Load and read the image
@@ -95,7 +103,7 @@ module fdsp_l1p_model
       0, 1, 2, 3: return 0;
       4, 5, 6: return 1;
       7, 8: return rng.range(2, 3);
-      default: return rng.range(4, MAX_WAIT);
+      default: return rng.range(4, max_wait);
     endcase
   endfunction
 

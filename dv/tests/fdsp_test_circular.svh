@@ -250,6 +250,7 @@ class random_fp_circular_test extends fdsp_test;
 
   function new(string test_name, int unsigned test_seed);
     super.new(test_name, test_seed);
+    void'($value$plusargs("BLOCKS=%d", blocks));
   endfunction
 
   virtual function void build();

@@ -59,6 +59,7 @@ class irq_random_mixed_test extends fdsp_irq_test;
   function new(string test_name, int unsigned test_seed);
     super.new(test_name, test_seed);
     min_interrupts = 30;
+    void'($value$plusargs("PACKETS=%d", packets));
   endfunction
 
   function void random_edge(bit [31:0] addr);

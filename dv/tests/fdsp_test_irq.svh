@@ -1062,6 +1062,7 @@ class irq_random_test extends fdsp_irq_test;
   function new(string test_name, int unsigned test_seed);
     super.new(test_name, test_seed);
     min_interrupts = 20;
+    void'($value$plusargs("PACKETS=%d", packets));
   endfunction
 
   // Edges of one to three lines, NMI among them, some cycles after a random packet

@@ -524,6 +524,7 @@ class random_legal_m_test extends fdsp_test;
 
   function new(string test_name, int unsigned test_seed);
     super.new(test_name, test_seed);
+    void'($value$plusargs("PACKETS=%d", packets));
   endfunction
 
   virtual function void build();

@@ -5,6 +5,7 @@ class random_legal_test extends fdsp_test;
 
   function new(string test_name, int unsigned test_seed);
     super.new(test_name, test_seed);
+    void'($value$plusargs("PACKETS=%d", packets));
   endfunction
 
   virtual function void build();
@@ -30,6 +31,7 @@ class random_illegal_test extends fdsp_test;
   function new(string test_name, int unsigned test_seed);
     super.new(test_name, test_seed);
     record_exceptions = 1'b1;
+    void'($value$plusargs("BLOCKS=%d", blocks));
   endfunction
 
   function int any_dst();
