@@ -114,19 +114,15 @@ class fdsp_irq_test extends fdsp_test;
     void'(prog.pkt(nop(5)));
   endfunction
 
-  // Log the vector and return address, read the saved state, return
+  // Log the vector and return address, read the saved state, return.
+  // The maskable handler logs both words with one doubleword store, because an NMI
+  // taken between two word stores would log its own entry inside this one.
   function void common_handlers();
     prog.label("irq_common");
+    void'(prog.pkt(mvc_from(U_S1, CTL_IRP, IRQ_SCRATCH)));
     void'(prog.pkt(
         st(
-            LS_W, AM_CST_POST, U_D1, 1, LOG_POINTER, IRQ_VECTOR
-        ),
-        mvc_from(
-            U_S1, CTL_IRP, IRQ_SCRATCH)
-    ));
-    void'(prog.pkt(
-        st(
-            LS_W, AM_CST_POST, U_D1, 1, LOG_POINTER, IRQ_SCRATCH
+            LS_DW, AM_CST_POST, U_D1, 1, LOG_POINTER, IRQ_VECTOR
         ),
         mvc_from(
             U_S1, CTL_IRQS, IRQ_SCRATCH)
