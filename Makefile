@@ -256,6 +256,9 @@ clean:
 # Kernel throughput targets, outside make test
 include dv/kernels.mk
 
+# Long random runs, outside make test
+include dv/stress.mk
+
 # Line, branch and cover-point coverage, outside make test
 include dv/coverage.mk
 
