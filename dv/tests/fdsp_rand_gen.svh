@@ -43,6 +43,19 @@ class fdsp_rand_gen;
   longint chain_cycle[2];
   int chain_count = 0;
 
+  // Mix: the chances of a branch and of a multi-cycle NOP in a packet, of a chained
+  // .M instruction, and of a load or store near the address that both sides share
+  int branch_percent = 8;
+  int nop_percent = 6;
+  int chain_percent = 60;
+  int shared_percent = 0;
+  int shared_count = 0;
+
+  // Multi-cycle NOPs and branch packets, by address, for tests that place events at them
+  bit [31:0] nop_addrs[$];
+  int nop_lengths[$];
+  bit [31:0] branch_addrs[$];
+
   // Per-packet state
   bit packet_writes[int][longint];
   bit cross_used[2];
@@ -60,6 +73,15 @@ class fdsp_rand_gen;
     prefix = label_prefix;
     base_value[0] = '{WINDOW + 32'h100, WINDOW + 32'h103, WINDOW + 32'h400, WINDOW + 32'h406};
     base_value[1] = '{WINDOW + 32'h300, WINDOW + 32'h301, WINDOW + 32'h400, WINDOW + 32'h605};
+    take_plusargs();
+  endfunction
+
+  // Plusargs override the mix
+  function void take_plusargs();
+    void'($value$plusargs("BRANCH_PERCENT=%d", branch_percent));
+    void'($value$plusargs("NOP_PERCENT=%d", nop_percent));
+    void'($value$plusargs("CHAIN_PERCENT=%d", chain_percent));
+    void'($value$plusargs("SHARED_PERCENT=%d", shared_percent));
   endfunction
 
   // Set up the base and offset registers and fill the window
@@ -331,6 +353,15 @@ class fdsp_rand_gen;
       mode   = AM_CST;
       offset = rng.range(-16, 15);
     end
+
+    // Base 2 is the same address on both sides, so packets in a row hit the same bytes
+    // from ports A and B
+    if (shared_percent > 0 && rng.chance(shared_percent)) begin
+      base   = 2;
+      mode   = AM_CST;
+      offset = rng.range(-2, 2);
+      shared_count++;
+    end
     addr = base_value[side][base] + 32'(offset * size);
     if (typ != LS_NW && typ != LS_NDW) addr = addr & ~32'(size - 1);
 
@@ -536,7 +567,7 @@ class fdsp_rand_gen;
       default: ;
     endcase
     // Chain onto the accumulating instruction of the packet before, same quad
-    if (chain_op[side] >= 0 && chain_cycle[side] == cycle - 1 && rng.chance(60)) begin
+    if (chain_op[side] >= 0 && chain_cycle[side] == cycle - 1 && rng.chance(chain_percent)) begin
       op = chain_op[side];
       src1_count = op == OPC_FIRS4A ? 2 : 4;
       src2_count = op == OPC_DOTP4A ? 4 : 2;
@@ -596,21 +627,23 @@ class fdsp_rand_gen;
     fpcr_written = 0;
     branch_in_packet = 0;
 
-    if (cycle > branch_until && rng.chance(6)) begin
+    if (cycle > branch_until && rng.chance(nop_percent)) begin
       int cycles = rng.range(2, 6);
-      void'(prog.pkt(nop(cycles)));
+      nop_addrs.push_back(prog.pkt(nop(cycles)));
+      nop_lengths.push_back(cycles);
       advance(cycles);
       return;
     end
 
     // A branch to the packet after its delay slots gives the same order taken or not
-    if (rng.chance(8)) begin
+    if (rng.chance(branch_percent)) begin
       int u = rng.chance(50) ? U_S1 : U_S2;
       name = $sformatf("%s_%0d", prefix, label_count++);
       labels_at[cycle+6] = name;
       branch_until = cycle + 6;
       prog.add_b(u, name, predicate());
       unit_list[u==U_S1?1 : 4] = -1;
+      branch_in_packet = 1;
       used++;
     end
     for (int index = 5; index > 0; index--) begin
@@ -636,7 +669,8 @@ class fdsp_rand_gen;
     end
     if (used == 0) prog.add(nop(1));
     instruction_count += used;
-    void'(prog.endp());
+    if (branch_in_packet) branch_addrs.push_back(prog.endp());
+    else void'(prog.endp());
     advance(1);
   endfunction
 
