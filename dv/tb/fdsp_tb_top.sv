@@ -217,6 +217,20 @@ module fdsp_tb_top;
   int unsigned seed;
   int errors;
 
+  // Resets placed at packets; the first trigger left arms when its packet issues
+  bit reset_armed = 1'b0;
+  int reset_delay;
+`ifndef FDSP_NETLIST
+  always @(posedge clk) begin
+    if (rst_n && !reset_armed && test != null && test.reset_triggers.size() > 0 &&
+        u_dut.issue.stall === 1'b0 && u_dut.issue.e1_pkt.valid === 1'b1 &&
+        u_dut.issue.e1_kill === 1'b0 && u_dut.issue.e1_pkt.addr == test.reset_triggers[0].addr) begin
+      reset_delay = test.reset_triggers[0].delay;
+      reset_armed = 1'b1;
+    end
+  end
+`endif
+
 `ifdef FDSP_NETLIST
   // Check that control outputs are known once reset has been released
   // A netlist has no internal names to watch, so the monitor is not bound and the stall count stays 0.
@@ -357,6 +371,25 @@ module fdsp_tb_top;
                test_name, cycle, u_l1p.request_count, u_l1d.store_count);
       apply_reset(1 + index);
       $display("[%s] reset released", test_name);
+    end
+
+    // Resets at packets, counted in clocks from the packet's issue
+    while (test.reset_triggers.size() > 0 && !done && !fail && cycle < test.max_cycles) begin
+      @(negedge clk);
+      if (reset_armed) begin
+        repeat (reset_delay) @(negedge clk);
+        $display("[%s] reset %0d clocks after the packet at %h issued, at cycle %0d", test_name,
+                 reset_delay, test.reset_triggers[0].addr, cycle);
+        apply_reset(1);
+        void'(test.reset_triggers.pop_front());
+        reset_armed = 1'b0;
+        $display("[%s] reset released", test_name);
+      end
+    end
+    if (test.reset_triggers.size() > 0) begin
+      $error("%s: %0d placed resets did not happen, the next at %h", test_name,
+             test.reset_triggers.size(), test.reset_triggers[0].addr);
+      errors++;
     end
 
     // Wait for the done store or the watchdog

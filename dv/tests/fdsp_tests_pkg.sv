@@ -11,6 +11,12 @@ package fdsp_tests_pkg;
     bit [63:0] mask;
   } memory_check_t;
 
+  // A reset placed delay clocks after the packet at addr issues
+  typedef struct {
+    bit [31:0] addr;
+    int        delay;
+  } reset_trigger_t;
+
   typedef struct {
     string     name;
     bit [7:0]  op;
@@ -62,6 +68,7 @@ package fdsp_tests_pkg;
     wait_profile_e data_profile = WAIT_RANDOM;
     longint unsigned max_cycles = 200000;
     int reset_cycles[$];
+    reset_trigger_t reset_triggers[$];
     bit record_exceptions = 1'b0;
     bit [31:0] expected_efr[$];
     bit [31:0] expected_nrp[$];
@@ -253,6 +260,7 @@ package fdsp_tests_pkg;
   `include "fdsp_test_select_fe.svh"
   `include "fdsp_test_cover.svh"
   `include "fdsp_test_closure.svh"
+  `include "fdsp_test_stress.svh"
 
   // Select an interrupt test by name
   function automatic fdsp_test create_irq_test(string name, int unsigned seed);
@@ -468,6 +476,7 @@ package fdsp_tests_pkg;
     endcase
     if (test == null) test = create_fe_flag_test(name, seed);
     if (test == null) test = create_closure_test(name, seed);
+    if (test == null) test = create_stress_test(name, seed);
     return test;
   endfunction
 
