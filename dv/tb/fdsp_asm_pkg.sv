@@ -704,6 +704,8 @@ package fdsp_asm_pkg;
         w[0] = (i != open_words.size() - 1);
         if (pc[4:2] == 3'd7 && w[31:28] == 4'b1110)
           $warning("fdsp_prog: word at %h reads as a header", pc);
+        if (img.words.exists(pc[31:2]))
+          $fatal(1, "fdsp_prog: packet at %h overwrites code placed before", start);
         img.write32(pc, w);
         if (open_labels[i] != "") fixups.push_back('{pc, open_labels[i], 0});
         pc += 4;
