@@ -644,3 +644,65 @@ TESTS += top_irq_return_in_flight
 TOP_top_irq_return_in_flight = fdsp_tb_top
 FILES_top_irq_return_in_flight = dv/tb/fdsp_tb.f
 ARGS_top_irq_return_in_flight = +TEST=irq_return_in_flight
+
+# Long-run mixes, kept at fixed seeds
+STRESS_SLOW_DATA := +GRANT_PERCENT=30 +STALL_PERCENT=15 +DATA_MAX_WAIT=12 +GRANT_HOLD_PERCENT=3 +GRANT_HOLD_MAX=60
+STRESS_MAX_WAIT := +GRANT_PERCENT=10 +STALL_PERCENT=30 +DATA_MAX_WAIT=30 +GRANT_HOLD_PERCENT=5 +GRANT_HOLD_MAX=200 \
+  +FETCH_READY_PERCENT=10 +FETCH_MAX_WAIT=40
+TESTS += top_random_shared_s1
+TOP_top_random_shared_s1 = fdsp_tb_top
+FILES_top_random_shared_s1 = dv/tb/fdsp_tb.f
+SEED_top_random_shared_s1 = 1
+ARGS_top_random_shared_s1 = +TEST=random_shared
+TESTS += top_random_shared_slow_s2
+TOP_top_random_shared_slow_s2 = fdsp_tb_top
+FILES_top_random_shared_slow_s2 = dv/tb/fdsp_tb.f
+SEED_top_random_shared_slow_s2 = 2
+ARGS_top_random_shared_slow_s2 = +TEST=random_shared $(STRESS_SLOW_DATA)
+TESTS += top_reset_placed_s1
+TOP_top_reset_placed_s1 = fdsp_tb_top
+FILES_top_reset_placed_s1 = dv/tb/fdsp_tb.f
+SEED_top_reset_placed_s1 = 1
+ARGS_top_reset_placed_s1 = +TEST=reset_placed
+TESTS += top_reset_placed_s2
+TOP_top_reset_placed_s2 = fdsp_tb_top
+FILES_top_reset_placed_s2 = dv/tb/fdsp_tb.f
+SEED_top_reset_placed_s2 = 2
+ARGS_top_reset_placed_s2 = +TEST=reset_placed
+TESTS += top_irq_m_chain_s1
+TOP_top_irq_m_chain_s1 = fdsp_tb_top
+FILES_top_irq_m_chain_s1 = dv/tb/fdsp_tb.f
+SEED_top_irq_m_chain_s1 = 1
+ARGS_top_irq_m_chain_s1 = +TEST=irq_m_chain
+TESTS += top_irq_illegal_random_s1
+TOP_top_irq_illegal_random_s1 = fdsp_tb_top
+FILES_top_irq_illegal_random_s1 = dv/tb/fdsp_tb.f
+SEED_top_irq_illegal_random_s1 = 1
+ARGS_top_irq_illegal_random_s1 = +TEST=irq_illegal_random
+TESTS += top_random_fp_circular_slow_s1
+TOP_top_random_fp_circular_slow_s1 = fdsp_tb_top
+FILES_top_random_fp_circular_slow_s1 = dv/tb/fdsp_tb.f
+SEED_top_random_fp_circular_slow_s1 = 1
+ARGS_top_random_fp_circular_slow_s1 = +TEST=random_fp_circular $(STRESS_SLOW_DATA)
+TESTS += top_random_legal_m_max_wait_s1
+TOP_top_random_legal_m_max_wait_s1 = fdsp_tb_top
+FILES_top_random_legal_m_max_wait_s1 = dv/tb/fdsp_tb.f
+SEED_top_random_legal_m_max_wait_s1 = 1
+ARGS_top_random_legal_m_max_wait_s1 = +TEST=random_legal_m $(STRESS_MAX_WAIT)
+TESTS += top_random_legal_branches_s1
+TOP_top_random_legal_branches_s1 = fdsp_tb_top
+FILES_top_random_legal_branches_s1 = dv/tb/fdsp_tb.f
+SEED_top_random_legal_branches_s1 = 1
+ARGS_top_random_legal_branches_s1 = +TEST=random_legal +BRANCH_PERCENT=40
+TESTS += top_irq_random_mixed_zero_wait_s2017
+TOP_top_irq_random_mixed_zero_wait_s2017 = fdsp_tb_top
+FILES_top_irq_random_mixed_zero_wait_s2017 = dv/tb/fdsp_tb.f
+SEED_top_irq_random_mixed_zero_wait_s2017 = 2017
+ARGS_top_irq_random_mixed_zero_wait_s2017 = +TEST=irq_random_mixed +FETCH_WAIT=zero +DATA_WAIT=zero
+
+# Failing seeds of the long runs
+TESTS += top_random_illegal_s1000
+TOP_top_random_illegal_s1000 = fdsp_tb_top
+FILES_top_random_illegal_s1000 = dv/tb/fdsp_tb.f
+SEED_top_random_illegal_s1000 = 1000
+ARGS_top_random_illegal_s1000 = +TEST=random_illegal
