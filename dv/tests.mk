@@ -706,3 +706,7 @@ TOP_top_random_illegal_s1000 = fdsp_tb_top
 FILES_top_random_illegal_s1000 = dv/tb/fdsp_tb.f
 SEED_top_random_illegal_s1000 = 1000
 ARGS_top_random_illegal_s1000 = +TEST=random_illegal
+TESTS += top_mvc_undefined
+TOP_top_mvc_undefined = fdsp_tb_top
+FILES_top_mvc_undefined = dv/tb/fdsp_tb.f
+ARGS_top_mvc_undefined = +TEST=mvc_undefined

@@ -159,6 +159,42 @@ class irq_illegal_random_test extends fdsp_closure_test;
   endfunction
 endclass
 
+// MVC to IFR and to undefined control registers, and MVC from undefined ones, each an
+// undefined encoding, on both .S units and between legal packets
+class mvc_undefined_test extends fdsp_test;
+  function new(string test_name, int unsigned test_seed);
+    super.new(test_name, test_seed);
+    record_exceptions = 1'b1;
+  endfunction
+
+  virtual function void build();
+    int targets[] = '{CTL_IFR, 12, 13, 15, 22, 23, 30, 31};
+    int sources[] = '{12, 15, 23, 31};
+    bit [31:0] addr;
+    prologue();
+    foreach (targets[index]) begin
+      for (int side = 0; side < 2; side++) begin
+        addr = prog.pkt(mvc_to(side == 0 ? U_S1 : U_S2, targets[index], 5));
+        expect_exception(addr, 4, CAUSE_UNDEFINED);
+        void'(prog.pkt(rk(OPC_ADDK, U_L1, 1, 6, 6)));
+      end
+    end
+    foreach (sources[index]) begin
+      for (int side = 0; side < 2; side++) begin
+        addr = prog.pkt(mvc_from(side == 0 ? U_S1 : U_S2, sources[index], 7));
+        expect_exception(addr, 4, CAUSE_UNDEFINED);
+        void'(prog.pkt(rk(OPC_ADDK, U_L1, 1, 6, 6)));
+      end
+    end
+    void'(prog.pkt(nop(5)));
+    epilogue();
+  endfunction
+
+  virtual function int check(fdsp_image final_data);
+    return check_exception_log(final_data);
+  endfunction
+endclass
+
 // Select a test of this file by name
 function automatic fdsp_test create_stress_test(string name, int unsigned seed);
   fdsp_test test;
@@ -173,6 +209,10 @@ function automatic fdsp_test create_stress_test(string name, int unsigned seed);
     end
     "irq_m_chain": begin
       irq_m_chain_test created = new(name, seed);
+      test = created;
+    end
+    "mvc_undefined": begin
+      mvc_undefined_test created = new(name, seed);
       test = created;
     end
     "irq_illegal_random": begin
