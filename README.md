@@ -94,6 +94,15 @@ reports the worst path of each pipeline stage into `build/synth/`, with the cell
 the front end (`u_fetch`, `u_expand` and `u_dispatch`) beside those of the whole cluster. You can
 then run `make pnr`, which lays the cluster out (see Layout below).
 
+`make stress` runs one cluster test over many seeds in Verilator or the simulator, for example
+`make -j2 stress STRESS_TEST=reset_placed STRESS_SEEDS="$(seq 100 199)" STRESS_ARGS=+RESETS=8`.
+The random tests take their length from `+PACKETS` or `+BLOCKS`, the generator's mix from
+`+BRANCH_PERCENT`, `+NOP_PERCENT`, `+CHAIN_PERCENT` and `+SHARED_PERCENT`, and the memory models'
+random profile from `+GRANT_PERCENT`, `+STALL_PERCENT`, `+DATA_MAX_WAIT`, `+GRANT_HOLD_PERCENT`,
+`+GRANT_HOLD_MAX`, `+FETCH_READY_PERCENT` and `+FETCH_MAX_WAIT`. A random program must stay
+below about 1,500 packets, because main then reaches the exception handler at 0x7000, and the
+program builder stops the run.
+
 The RTL is in `rtl/` (`rtl/fdsp_cluster.f` is the shipped file list and `rtl/fdsp_checkers.f`
 adds the bound checker modules). The testbench is in `dv/`: memory models, the instruction-set
 reference model and the bound monitor in `dv/tb/`, test programs in `dv/tests/`, unit testbenches
@@ -166,6 +175,17 @@ cycle there, less than the kernels need.
 
 Each line is a known failure, a missed or unconfirmed target, or a weakness of the checks, with
 its reason.
+
+- The checkers' assertion `mvc_writable` in `u_s1` and `u_s2` fails at every MVC that writes IFR
+  or an undefined control register, an undefined encoding. The cluster still annuls these
+  packets, and the exception log and every register write match the model. The tests
+  `top_mvc_undefined` and `top_random_illegal_s1000` fail on it and are listed in
+  `dv/known_failures.txt`. About half of all `random_illegal` seeds draw such a packet.
+- The testbench's watchdog bounds the clocks from the last reset release to the done store
+  (200,000 unless a test or `+MAX_CYCLES` sets another figure). It does not look for a lack of
+  progress, so a hang is failed only when that bound runs out.
+- `reset_traffic` with zero-wait memories often finishes before its third reset and then fails.
+  It is run only with random waits in `make test`.
 
 - Synthesis misses the clock before repair in one path group, E3_E4_M, at -204.0 ps
   (`make synth`): the binary32 normalization and rounding of the .M units in E4 into the result
