@@ -1210,9 +1210,14 @@ not listed read as 0 and ignore writes.
      - read/write
 
 The kind of a saved branch is 0 for an ordinary branch, 1 for B IRP and 2 for
-B NRP. EFR bit 31 is set when the register files see two writes to one
-register in one cycle. It can only be set if the packet checks are wrong, and
-it never raises an exception by itself.
+B NRP.
+
+EFR bit 31 is set when the register files see two writes to one register in
+one cycle. It can only be set if the packet checks are wrong, and it never
+raises an exception by itself. For two writes that land in cycle *T*, an MVC
+read issued in *T+2* or later sees the bit, and one issued in *T+1* or earlier
+reads the old value. The register files keep their own flag set until reset,
+so from *T+2* on bit 31 reads 1 whatever is written to EFR.
 
 Writes that meet in one cycle:
 
@@ -1291,7 +1296,8 @@ NMIE and fetches from VTB + 64. If NMIE was already clear, EFR bit 30
 (nested exception) is set as well and NRP is overwritten. This is the case
 for an exception in the delay slots of B NRP, because NMIE is set only when
 its target reaches E1: the return state that B NRP was about to restore is
-lost. GIE and PGIE are not changed. Software clears EFR by writing it.
+lost. GIE and PGIE are not changed. Software clears bits 0 to 4 and 30 of
+EFR by writing it.
 
 Interrupts
 ----------

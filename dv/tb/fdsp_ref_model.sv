@@ -402,6 +402,7 @@ package fdsp_ref_pkg;
     int expected_cause;
     reg_write_t landed[$];
     bit internal_error;
+    int internal_error_from;
 
     // Packet of this cycle
     fetch_slot_t pkt_slots[$];
@@ -448,6 +449,7 @@ package fdsp_ref_pkg;
       irp  = 0;
       nrp  = 0;
       efr  = 0;
+      internal_error_from = -1;
       lmr  = 0;
       amr  = 0;
       fpcr = 0;
@@ -691,8 +693,10 @@ package fdsp_ref_pkg;
       end
       pending_hw = keep_ctl;
 
-      // Two writes to one register set EFR bit 31 and raise no exception
-      if (internal_error) efr[31] = 1'b1;
+      // Two writes to one register set EFR bit 31 two cycles later and raise no exception.
+      // The register files hold their flag until reset, so an MVC write cannot clear the bit.
+      if (internal_error && internal_error_from < 0) internal_error_from = cycle + 2;
+      if (internal_error_from >= 0 && cycle >= internal_error_from) efr[31] = 1'b1;
       mul.begin_cycle(this);
       ifr |= edge_flags;
       edge_flags = 0;

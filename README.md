@@ -203,7 +203,6 @@ its reason.
   view: "stall" means stall cycles right before the boundary packet, "multi-cycle NOP" an
   interrupt that was held by a NOP's empty cycles, and "return in flight" one that was held by a
   B IRP or B NRP in flight.
-- The specification does not say in which cycle EFR bit 31 becomes visible to an MVC read.
 - `make coverage` excludes 93 points, listed with reasons in `dv/coverage_waivers.txt`. Of these,
   53 are arms that end in `return`, which Verilator 5.052 never counts even when they are taken,
   34 lie in functions that fold to constants during elaboration, and 6 are defaults and an
