@@ -1281,7 +1281,10 @@ them.
 ``B IRP`` and ``B NRP`` are branches with five delay slots. When the return's
 target packet P is dispatched, the saved entries take the place of the
 return's own queue entry, so with B IRP issued in cycle *t*, P issues in
-*t+6* and the target of entry *k* in *t+6+k*. When P reaches the E1 boundary,
+*t+6* and the target of entry *k* in *t+6+k*. The return takes its target
+from IRP or NRP in the cycle it issues and its saved entries in the cycle its
+fourth delay slot issues, so an MVC write of the return state in the fourth
+or fifth delay slot is not used by this return. When P reaches the E1 boundary,
 B IRP copies PGIE to GIE and B NRP sets NMIE. This happens even if P is
 annulled there, and before an exception or interrupt entry at that boundary
 updates the same bits. Interrupt recognition at P's boundary already uses the

@@ -379,6 +379,12 @@ package fdsp_ref_pkg;
     bit [31:0] irqt[5];
     bit [31:0] nrqt[5];
 
+    // Return state as each of the last three issue cycles saw it, by cycle modulo 3
+    bit [31:0] seen_irqs[3];
+    bit [31:0] seen_nrqs[3];
+    bit [31:0] seen_irqt[3][5];
+    bit [31:0] seen_nrqt[3][5];
+
     // In flight
     reg_write_t pending[$];
     ctl_write_t pending_ctl[$];
@@ -701,6 +707,12 @@ package fdsp_ref_pkg;
       ifr |= edge_flags;
       edge_flags = 0;
 
+      // Keep the return state of this cycle
+      seen_irqs[cycle%3] = irqs;
+      seen_nrqs[cycle%3] = nrqs;
+      seen_irqt[cycle%3] = irqt;
+      seen_nrqt[cycle%3] = nrqt;
+
       // Branch target due in this cycle
       due_index  = -1;
       foreach (queue[i]) if (queue[i].due == cycle) due_index = i;
@@ -712,14 +724,15 @@ package fdsp_ref_pkg;
         queue.delete(due_index);
       end
 
-      // Return: the saved entries take the place of the return
+      // Return: the saved entries take the place of the return. They were read when
+      // its fourth delay slot issued, two cycles before its target.
       if (restore_kind == KIND_IRP) begin
-        restore_queue(irqs, irqt);
+        restore_queue(seen_irqs[(cycle+1)%3], seen_irqt[(cycle+1)%3]);
         pending_hw.push_back('{cycle + 1, HW_GIE_RESTORE, {31'd0, csr[1]}});
       end else if (restore_kind == KIND_NRP) begin
         restored_owner = nrp_owner;
         nrp_owner = 0;
-        restore_queue(nrqs, nrqt);
+        restore_queue(seen_nrqs[(cycle+1)%3], seen_nrqt[(cycle+1)%3]);
         pending_hw.push_back('{cycle + 1, HW_NMIE_SET, 32'd1});
       end
 

@@ -492,6 +492,69 @@ class irq_return_mvc_test extends fdsp_irq_test;
 endclass
 
 // An illegal packet with NMI or INT4 at its boundary, checked again after the return
+// A return reads its saved entries when its fourth delay slot issues
+class irq_return_state_test extends fdsp_irq_test;
+  function new(string test_name, int unsigned test_seed);
+    super.new(test_name, test_seed);
+    start_ier = 32'h70;
+    min_interrupts = 3;
+  endfunction
+
+  // INT4 writes IRQS in the third delay slot of B IRP, INT5 in the fourth, INT6 in the fifth
+  static function int write_slot(int vector);
+    return vector - 1;
+  endfunction
+
+  virtual function void maskable_vector(int vector);
+    if (vector >= 4 && vector <= 6) begin
+      prog.add_b(U_S2, $sformatf("state_int%0d", vector));
+      void'(prog.endp());
+      void'(prog.pkt(nop(5)));
+    end else super.maskable_vector(vector);
+  endfunction
+
+  // Point entry 1 at the packet two after the boundary, then return
+  virtual function void handlers();
+    for (int vector = 4; vector <= 6; vector++) begin
+      prog.label($sformatf("state_int%0d", vector));
+      log_entry(vector);
+
+      // Set IRQT0 to IRP + 8 before the return
+      void'(prog.pkt(mvc_from(U_S1, CTL_IRP, IRQ_SCRATCH)));
+      void'(prog.pkt(rk(OPC_ADDK, U_L1, 8, IRQ_SCRATCH, IRQ_SCRATCH)));
+      void'(prog.pkt(mvc_to(U_S1, CTL_IRQT0, IRQ_SCRATCH)));
+      void'(prog.pkt(mvk(U_S1, 1, IRQ_SCRATCH)));
+
+      // Write IRQS with entry 1 valid in one delay slot
+      void'(prog.pkt(birp(U_S1)));
+      for (int slot = 1; slot <= 5; slot++) begin
+        if (slot == write_slot(vector)) void'(prog.pkt(mvc_to(U_S1, CTL_IRQS, IRQ_SCRATCH)));
+        else void'(prog.pkt(nop(1)));
+      end
+    end
+  endfunction
+
+  virtual function void build();
+    irq_prologue();
+    void'(prog.pkt(rr(OPC_SUB, U_L1, 10, 10, 10)));
+
+    // Raise each line before a boundary packet, a skipped packet and a landing packet
+    for (int vector = 4; vector <= 6; vector++) begin
+      void'(prog.pkt(mvk(U_S1, 0, 18)));
+      constant(U_S2, VALUE, 32'(1) << vector);
+      void'(prog.pkt(mvc_to(U_S2, CTL_ISR, VALUE)));
+      void'(prog.pkt(nop(1)));
+      void'(prog.pkt(mvk(U_S1, 16'hBAD, 18)));
+      void'(prog.pkt(rk(OPC_ADDK, U_L1, 1, 10, 10)));
+      void'(prog.pkt(nop(1)));
+      result(18, $sformatf("packet after the INT%0d boundary, IRQS written in slot %0d", vector,
+                           write_slot(vector)), write_slot(vector) <= 3 ? 32'h0 : 32'hBAD);
+    end
+    result(10, "landing packets reached", 32'd3);
+    irq_epilogue();
+  endfunction
+endclass
+
 class irq_illegal_test extends fdsp_irq_test;
   bit use_nmi;
 
