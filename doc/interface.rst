@@ -1210,7 +1210,7 @@ not listed read as 0 and ignore writes.
      - read/write
 
 The kind of a saved branch is 0 for an ordinary branch, 1 for B IRP and 2 for
-B NRP.
+B NRP. Kind 3 is reserved and must not be written.
 
 EFR bit 31 is set when the register files see two writes to one register in
 one cycle. It can only be set if the packet checks are wrong, and it never
