@@ -1248,8 +1248,8 @@ Interrupts and exceptions are taken at one boundary, the packet about to
 complete E1. On entry that packet and every packet behind it are annulled.
 Everything issued before it completes. The empty packets of a multi-cycle
 NOP are no boundary: an interrupt waits until the NOP's last cycle has
-issued. Between the boundary and the first
-packet of the handler the cycles are empty issue cycles, not stall cycles.
+issued. Between the boundary and the first packet of the handler the cycles
+are empty issue cycles, not stall cycles.
 The first handler packet issues only when no write from before the boundary
 is still in flight, so the handler sees a settled machine.
 
@@ -1312,14 +1312,15 @@ Interrupts
 An interrupt is recognized at the boundary when its flag and enable are set,
 GIE and NMIE are set (NMI needs only NMIE), and no B IRP or B NRP is in
 flight. The flags and enables are read in the boundary cycle itself, so MVC
-writes issued before the boundary are in effect. Priority is NMI, then INT4
-to INT15 from INT4 down. An interrupt and an illegal packet at one boundary
-take the interrupt, and the packet is checked again after the return.
+writes issued before the boundary are in effect. NMI has the highest
+priority, followed by INT4 to INT15 in that order. An interrupt and an illegal
+packet at one boundary take the interrupt, and the packet is checked again
+after the return.
 
 On entry to a maskable interrupt, P's address goes to IRP, the branches in
 flight to IRQS and IRQT, GIE to PGIE, and GIE is cleared. NMI entry saves to
 NRP, NRQS and NRQT and clears NMIE, leaving GIE and PGIE alone. Entry clears
-the taken interrupt's flag, NMI included, so a handler needs not write ICR.
+the taken interrupt's flag, NMI included, so a handler need not write ICR.
 An interrupt reaches its first handler packet within 16 cycles when no
 branch is in flight.
 
