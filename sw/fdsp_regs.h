@@ -51,6 +51,7 @@
 #define FDSP_AMR_LINEAR 0u
 #define FDSP_AMR_CIRC_BK0 1u
 #define FDSP_AMR_CIRC_BK1 2u
+#define FDSP_AMR_MODE_MASK 0x3u
 #define FDSP_AMR_MODE_SHIFT_A(n) (2u * ((n) - 4u))
 #define FDSP_AMR_MODE_SHIFT_B(n) (2u * ((n) - 4u) + 8u)
 #define FDSP_AMR_BK0_SHIFT 16u
