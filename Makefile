@@ -50,6 +50,11 @@ lint:
 	verilator --lint-only -Wall --quiet --top-module $(TOP) $(VLT_WAIVERS) -F $(RTL_LIST) -F $(CHECKER_LIST)
 	@echo "lint: slang, shipped build with checkers"
 	slang -q --top $(TOP) -Wextra -Werror -F $(SLANG_WAIVERS) -F $(RTL_LIST) -F $(CHECKER_LIST)
+	@echo "lint: register header as C99 and C++"
+	printf '#include "fdsp_regs.h"\ntypedef int fdsp_regs_used;\n' | \
+	  gcc -std=c99 -Wall -Wextra -pedantic -Werror -fsyntax-only -Isw -x c -
+	printf '#include "fdsp_regs.h"\ntypedef int fdsp_regs_used;\n' | \
+	  g++ -Wall -Wextra -pedantic -Werror -fsyntax-only -Isw -x c++ -
 	@echo "lint: clean"
 
 elab:
