@@ -1145,12 +1145,12 @@ not listed read as 0 and ignore writes.
      - read only
    * - 3
      - ISR
-     - writing 1 to bit 15:4 sets the IFR flag
+     - 15:4, a 1 sets the IFR flag of INT4 to INT15
      - 
      - write only
    * - 4
      - ICR
-     - writing 1 to bit 15:4 or 1 clears the IFR flag
+     - 15:4 and 1, a 1 clears the IFR flag of INT4 to INT15 or NMI
      - 
      - write only
    * - 5
