@@ -22,9 +22,8 @@ Ports
 =====
 
 There is one clock, ``clk``, and one synchronous active-low reset, ``rst_n``.
-Every input is sampled at the rising edge of ``clk`` and every output is
-driven from a flop or from logic that depends on flops and inputs of the same
-cycle as noted below.
+Every input is sampled at the rising edge of ``clk``, and every output is
+driven straight from a flop.
 
 .. list-table::
    :header-rows: 1
@@ -137,9 +136,9 @@ cycle, high in the next) sets the line's flag in IFR. While ``rst_n`` is low
 each edge detector loads the line's level, so a line held high through reset
 raises no interrupt, and an edge in the first cycle after reset does.
 
-Every output of the cluster is driven from a flop. From the first rising edge
-with ``rst_n`` low the cluster drives no fetch or data request and accepts no
-fetch response (``pf_rsp_ready`` is low). The memories share ``rst_n``, and a
+Because the outputs come from flops, the cluster drives no fetch or data
+request and accepts no fetch response (``pf_rsp_ready`` is low) from the
+first rising edge with ``rst_n`` low. The memories share ``rst_n``, and a
 transfer at a rising edge where ``rst_n`` is low counts on neither side: a
 fetch request, a fetch response, a data grant or load data seen at such an
 edge is dropped by the cluster and must be dropped by the memory too, even
