@@ -99,11 +99,12 @@ Program fetch
 Both fetch channels use valid/ready. A request transfers in a cycle in which
 ``pf_req_valid`` and ``pf_req_ready`` are both high. Once raised,
 ``pf_req_valid`` stays high with a stable address until the transfer. The
-memory returns one response per request, in request order, after any number
-of wait cycles, and holds ``pf_rsp_valid`` and ``pf_rsp_data`` stable until
-``pf_rsp_ready``. The cluster accepts responses of requests that it no longer
-needs and drops them. It never has more requests outstanding than free
-entries in its eight-entry fetch buffer.
+memory returns one response per request, in request order, one or more
+cycles after the request transfers, and holds ``pf_rsp_valid`` and
+``pf_rsp_data`` stable until ``pf_rsp_ready``. The cluster accepts responses
+of requests that it no longer needs and drops them. Each request holds one
+entry of the eight-entry fetch buffer until its response, so at most eight
+requests are outstanding.
 
 Data ports
 ----------
