@@ -110,15 +110,16 @@ Data ports
 ----------
 
 A data request transfers in a cycle in which ``dX_req`` and ``dX_gnt`` are
-both high. Requests are always aligned doublewords with byte enables. While
-``dX_req`` is high and not granted, ``dX_we``, ``dX_addr``, ``dX_be`` and
-``dX_wdata`` stay stable. A load returns its doubleword with ``dX_rvalid`` one
+both high. Requests are always aligned doublewords with byte enables. Once
+raised, ``dX_req`` stays high until the grant, and ``dX_we``, ``dX_addr``,
+``dX_be`` and ``dX_wdata`` stay stable with it. A load returns its doubleword with ``dX_rvalid`` one
 or more cycles after its grant, in request order per port. The cluster accepts
 load data in every cycle, stalled or not. A store has no response.
 
 ``dX_gnt`` and ``l1d_stall`` must be driven from flops in the memory and must
-not depend on the same cycle's request. The cluster's timing constraints give
-them an input delay of 25% of the clock period.
+not depend on the same cycle's request, because they feed the stall. The
+cluster's timing constraints give them an input delay of 25% of the clock
+period, and every other input and every output 30%.
 
 Accesses take effect in the memory in the order of their grant cycles, across
 both ports. Only the order of an A and a B transfer granted in the same cycle
