@@ -140,7 +140,9 @@ raises no interrupt, and an edge in the first cycle after reset does.
 
 Because the outputs come from flops, the cluster drives no fetch or data
 request and accepts no fetch response (``pf_rsp_ready`` is low) from the
-first rising edge with ``rst_n`` low. The memories share ``rst_n``, and a
+first rising edge with ``rst_n`` low. At the first rising edge with ``rst_n``
+high again there is still no request and ``pf_rsp_ready`` is still low. The
+first fetch request and ``pf_rsp_ready`` rise after that edge. The memories share ``rst_n``, and a
 transfer at a rising edge where ``rst_n`` is low counts on neither side: a
 fetch request, a fetch response, a data grant or load data seen at such an
 edge is dropped by the cluster and must be dropped by the memory too, even
