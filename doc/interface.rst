@@ -183,10 +183,21 @@ Pipeline
 Every cycle is either an issue cycle, in which the whole cluster from DP on
 advances, or a stall cycle, in which every pipeline register, register write,
 memory request, branch counter and control register holds its value. The
-fetch side keeps running during stall cycles. A cycle is a stall cycle when
-``l1d_stall`` is high, when a data request of the packet in E2 is not granted,
-when the second transfer of a split access is presented, when a load in E5
-has no data yet, or when DP must supply a packet and has none complete.
+fetch side keeps running during stall cycles, load data is accepted, and
+interrupt edges still set their flags in IFR. A cycle is a stall cycle when
+any of these holds:
+
+* ``l1d_stall`` is high.
+* A data request of the packet in E2 is not granted.
+* The first transfer of a split access is granted. The second transfer is
+  presented in the next cycle.
+* A load is in E5 and not all of its data has returned in earlier cycles.
+  Data that returns in the cycle the load is in E5 is used one cycle later.
+* DP must supply a packet and has none complete.
+
+After reset, and after an interrupt or exception entry, DP supplies no packet
+until the first one it builds, so those cycles are empty issue cycles and not
+stall cycles.
 
 A packet *issues* in the issue cycle in which it completes E1 without being
 annulled. In what follows "cycle *t*" always counts issue cycles only.
