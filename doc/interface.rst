@@ -1465,9 +1465,33 @@ Split access
 ------------
 
 LDNW at address 0x1006 needs bytes 0x1006 to 0x1009. The first transfer
-(address 0x1000, byte enables 0xC0) is presented in E2. In the next cycle,
-a stall cycle, the second transfer (0x1008, byte enables 0x03) is presented.
-E5 merges both words when both have returned.
+(address 0x1000, byte enables 0xC0) is presented in E2, and the cycle of its
+grant is a stall cycle. The second transfer (0x1008, byte enables 0x03) is
+presented in the next cycle, and the packet leaves E2 in the cycle of that
+grant. With grants in the cycle of each request the access costs one stall cycle. E5
+merges both doublewords once both have returned.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - da_req
+     - Address
+     - da_be
+     - da_gnt
+     - Note
+   * - 20
+     - 1
+     - 0x1000
+     - 0xC0
+     - 1
+     - stall; first transfer
+   * - 21
+     - 1
+     - 0x1008
+     - 0x03
+     - 1
+     - issue cycle; second transfer, the packet leaves E2
 
 Exception entry
 ---------------
