@@ -112,9 +112,10 @@ Data ports
 A data request transfers in a cycle in which ``dX_req`` and ``dX_gnt`` are
 both high. Requests are always aligned doublewords with byte enables. Once
 raised, ``dX_req`` stays high until the grant, and ``dX_we``, ``dX_addr``,
-``dX_be`` and ``dX_wdata`` stay stable with it. A load returns its doubleword with ``dX_rvalid`` one
-or more cycles after its grant, in request order per port. The cluster accepts
-load data in every cycle, stalled or not. A store has no response.
+``dX_be`` and ``dX_wdata`` stay stable with it. A load returns its doubleword
+with ``dX_rvalid`` one or more cycles after its grant, in request order per
+port. The cluster accepts load data in every cycle, stalled or not. A store
+has no response.
 
 ``dX_gnt`` and ``l1d_stall`` must be driven from flops in the memory and must
 not depend on the same cycle's request, because they feed the stall. The
@@ -139,17 +140,17 @@ each edge detector loads the line's level, so a line held high through reset
 raises no interrupt, and an edge in the first cycle after reset does.
 
 Because the outputs come from flops, the cluster drives no fetch or data
-request and accepts no fetch response (``pf_rsp_ready`` is low) from the
-first rising edge with ``rst_n`` low. At the first rising edge with ``rst_n``
-high again there is still no request and ``pf_rsp_ready`` is still low. The
-first fetch request and ``pf_rsp_ready`` rise after that edge. The memories share ``rst_n``, and a
-transfer at a rising edge where ``rst_n`` is low counts on neither side: a
-fetch request, a fetch response, a data grant or load data seen at such an
-edge is dropped by the cluster and must be dropped by the memory too, even
-where the other side's valid and ready were both high. Reset clears both register
-files, the fetch buffer, every pipeline stage, the branch queue and the
-return queues, and loads the control registers with the reset values given
-under Control registers. After reset the cluster fetches from
+request and accepts no fetch response (``pf_rsp_ready`` is low) from the first
+rising edge with ``rst_n`` low. At the first rising edge with ``rst_n`` high
+again there is still no request and ``pf_rsp_ready`` is still low. The first
+fetch request and ``pf_rsp_ready`` rise after that edge. The memories share
+``rst_n``, and a transfer at a rising edge where ``rst_n`` is low counts on
+neither side: a fetch request, a fetch response, a data grant or load data
+seen at such an edge is dropped by the cluster and must be dropped by the
+memory too, even where the other side's valid and ready were both high. Reset
+clears both register files, the fetch buffer, every pipeline stage, the branch
+queue and the return queues, and loads the control registers with the reset
+values given under Control registers. After reset the cluster fetches from
 ``{boot_addr, 9'b0}``, the reset vector. The memories must drop requests that
 are still outstanding when reset is asserted, because the cluster's counters
 restart from zero.
@@ -1468,8 +1469,8 @@ LDNW at address 0x1006 needs bytes 0x1006 to 0x1009. The first transfer
 (address 0x1000, byte enables 0xC0) is presented in E2, and the cycle of its
 grant is a stall cycle. The second transfer (0x1008, byte enables 0x03) is
 presented in the next cycle, and the packet leaves E2 in the cycle of that
-grant. With grants in the cycle of each request the access costs one stall cycle. E5
-merges both doublewords once both have returned.
+grant. With grants in the cycle of each request the access costs one stall
+cycle. E5 merges both doublewords once both have returned.
 
 .. list-table::
    :header-rows: 1
