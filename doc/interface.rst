@@ -1364,6 +1364,12 @@ Where requests meet
      - Target issues; remaining NOP cycles are dropped
    * - Interrupt and illegal packet at one boundary
      - Interrupt taken; packet checked again after the return
+   * - MVC write of IRP or NRP issued with B IRP or B NRP or in its delay slots
+     - The return keeps the target that it read when it issued
+   * - MVC write of the return state (IRQS, IRQT0-IRQT4, NRQS, NRQT0-NRQT4) issued with the return that restores it, or in its first three delay slots
+     - The return restores the written value
+   * - The same write issued in the fourth or fifth delay slot of that return
+     - The return restores the old value, because it reads its state when its target packet is dispatched, two cycles before that packet issues. The register keeps the written value
 
 Cycle diagrams
 ==============

@@ -478,6 +478,10 @@ TESTS += top_irq_return_mvc
 TOP_top_irq_return_mvc = fdsp_tb_top
 FILES_top_irq_return_mvc = dv/tb/fdsp_tb.f
 ARGS_top_irq_return_mvc = +TEST=irq_return_mvc
+TESTS += top_irq_return_state_mvc
+TOP_top_irq_return_state_mvc = fdsp_tb_top
+FILES_top_irq_return_state_mvc = dv/tb/fdsp_tb.f
+ARGS_top_irq_return_state_mvc = +TEST=irq_return_state_mvc
 TESTS += top_irq_illegal_nmi
 TOP_top_irq_illegal_nmi = fdsp_tb_top
 FILES_top_irq_illegal_nmi = dv/tb/fdsp_tb.f

@@ -411,6 +411,12 @@ package fdsp_ref_pkg;
     int pkt_next_index;
     int restore_kind;
 
+    // Return state at the start of each of the last three cycles
+    bit [31:0] past_irqs[3];
+    bit [31:0] past_nrqs[3];
+    bit [31:0] past_irqt[3][5];
+    bit [31:0] past_nrqt[3][5];
+
     // Statistics
     int packets;
     int exceptions;
@@ -455,6 +461,12 @@ package fdsp_ref_pkg;
       nrqs = 0;
       foreach (irqt[i]) irqt[i] = 0;
       foreach (nrqt[i]) nrqt[i] = 0;
+      foreach (past_irqs[i]) begin
+        past_irqs[i] = 0;
+        past_nrqs[i] = 0;
+        past_irqt[i] = irqt;
+        past_nrqt[i] = nrqt;
+      end
       pending.delete();
       pending_ctl.delete();
       pending_hw.delete();
@@ -678,6 +690,12 @@ package fdsp_ref_pkg;
       foreach (pending_ctl[i]) if (pending_ctl[i].land != cycle) keep_ctl.push_back(pending_ctl[i]);
       pending_ctl = keep_ctl;
 
+      // Record the return state of this cycle
+      past_irqs[cycle%3] = irqs;
+      past_nrqs[cycle%3] = nrqs;
+      past_irqt[cycle%3] = irqt;
+      past_nrqt[cycle%3] = nrqt;
+
       // Hardware updates win over MVC and OR into sticky bits
       keep_ctl.delete();
       foreach (pending_hw[i]) begin
@@ -708,14 +726,16 @@ package fdsp_ref_pkg;
         queue.delete(due_index);
       end
 
-      // Return: the saved entries take the place of the return
+      // Return: the saved entries take the place of the return. They are read when the
+      // target is dispatched, two cycles before it issues, so MVC writes issued in the last
+      // two delay slots of the return are not used.
       if (restore_kind == KIND_IRP) begin
-        restore_queue(irqs, irqt);
+        restore_queue(past_irqs[(cycle+1)%3], past_irqt[(cycle+1)%3]);
         pending_hw.push_back('{cycle + 1, HW_GIE_RESTORE, {31'd0, csr[1]}});
       end else if (restore_kind == KIND_NRP) begin
         restored_owner = nrp_owner;
         nrp_owner = 0;
-        restore_queue(nrqs, nrqt);
+        restore_queue(past_nrqs[(cycle+1)%3], past_nrqt[(cycle+1)%3]);
         pending_hw.push_back('{cycle + 1, HW_NMIE_SET, 32'd1});
       end
 

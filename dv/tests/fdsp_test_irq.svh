@@ -491,6 +491,80 @@ class irq_return_mvc_test extends fdsp_irq_test;
   endfunction
 endclass
 
+// Interrupts in the first delay slot of a branch, whose handlers clear IRP in the first delay
+// slot of B IRP and IRQS in the third or the fourth. The return took its target at issue and
+// reads its state when its target is dispatched, so only the clear in the third slot drops the
+// saved branch.
+class irq_return_state_mvc_test extends fdsp_irq_test;
+  function new(string test_name, int unsigned test_seed);
+    super.new(test_name, test_seed);
+    start_ier = 32'h30;
+    min_interrupts = 2;
+  endfunction
+
+  virtual function void maskable_vector(int vector);
+    if (vector == 4 || vector == 5) begin
+      prog.add_b(U_S2, $sformatf("clear_irqs_int%0d", vector));
+      void'(prog.endp());
+      void'(prog.pkt(nop(5)));
+    end else super.maskable_vector(vector);
+  endfunction
+
+  // Clear IRP in the first delay slot of B IRP and IRQS in the given one
+  function void clear_handler(string name, int vector, int slot);
+    prog.label(name);
+    log_entry(vector);
+    constant(U_S1, IRQ_SCRATCH, 32'h0);
+    void'(prog.pkt(birp(U_S1)));
+    void'(prog.pkt(mvc_to(U_S1, CTL_IRP, IRQ_SCRATCH)));
+    void'(prog.pkt(nop(slot - 2)));
+    void'(prog.pkt(mvc_to(U_S1, CTL_IRQS, IRQ_SCRATCH)));
+    void'(prog.pkt(nop(5 - slot)));
+  endfunction
+
+  virtual function void handlers();
+    clear_handler("clear_irqs_int4", 4, 3);
+    clear_handler("clear_irqs_int5", 5, 4);
+  endfunction
+
+  virtual function void build();
+    bit [31:0] boundary_addr[$];
+    bit [31:0] addr;
+    irq_prologue();
+    constant(U_S2, VALUE, 32'h10);
+    constant(U_S2, 21, 32'h20);
+    void'(prog.pkt(rr(OPC_SUB, U_L1, 10, 10, 10), rr(OPC_SUB, U_L2, 12, 12, 12)));
+    void'(prog.pkt(rr(OPC_SUB, U_L1, 11, 11, 11)));
+
+    for (int level = 0; level < 2; level++) begin
+      // Set the flag in the branch packet, so that the interrupt is taken at the first slot
+      for (int slot = 0; slot < 6; slot++) begin
+        if (slot == 0) begin
+          prog.add_b(U_S1, $sformatf("state_target_%0d", level));
+          prog.add(mvc_to(U_S2, CTL_ISR, level == 0 ? VALUE : 21));
+        end
+        prog.add(rk(OPC_ADDK, U_L1, 1, 10, 10));
+        addr = prog.endp();
+        if (slot == 1) boundary_addr.push_back(addr);
+      end
+
+      // Reached only when the saved branch was dropped
+      void'(prog.pkt(rk(OPC_ADDK, U_L1, 1, 11, 11)));
+      void'(prog.pkt(nop(1)));
+      prog.label($sformatf("state_target_%0d", level));
+      void'(prog.pkt(rk(OPC_ADDK, U_L2, 1, 12, 12)));
+    end
+
+    void'(prog.pkt(nop(1)));
+    result(10, "branch and delay-slot packets", 32'd12);
+    result(11, "fall-through packets", 32'd1);
+    void'(prog.pkt(rr(OPC_MV, U_L1, 0, 12, 20, 1'b1)));
+    result(20, "targets", 32'd2);
+    expect_log('{4, 5}, boundary_addr);
+    irq_epilogue();
+  endfunction
+endclass
+
 // An illegal packet with NMI or INT4 at its boundary, checked again after the return
 class irq_illegal_test extends fdsp_irq_test;
   bit use_nmi;

@@ -275,6 +275,10 @@ package fdsp_tests_pkg;
         irq_return_mvc_test created = new(name, seed);
         test = created;
       end
+      "irq_return_state_mvc": begin
+        irq_return_state_mvc_test created = new(name, seed);
+        test = created;
+      end
       "irq_illegal_nmi", "irq_illegal_int4": begin
         irq_illegal_test created = new(name, seed, name == "irq_illegal_nmi");
         test = created;
