@@ -22,9 +22,8 @@ Ports
 =====
 
 There is one clock, ``clk``, and one synchronous active-low reset, ``rst_n``.
-Every input is sampled at the rising edge of ``clk`` and every output is
-driven from a flop or from logic that depends on flops and inputs of the same
-cycle as noted below.
+Every input is sampled at the rising edge of ``clk``, and every output is
+driven straight from a flop.
 
 .. list-table::
    :header-rows: 1
@@ -100,25 +99,28 @@ Program fetch
 Both fetch channels use valid/ready. A request transfers in a cycle in which
 ``pf_req_valid`` and ``pf_req_ready`` are both high. Once raised,
 ``pf_req_valid`` stays high with a stable address until the transfer. The
-memory returns one response per request, in request order, after any number
-of wait cycles, and holds ``pf_rsp_valid`` and ``pf_rsp_data`` stable until
-``pf_rsp_ready``. The cluster accepts responses of requests that it no longer
-needs and drops them. It never has more requests outstanding than free
-entries in its eight-entry fetch buffer.
+memory returns one response per request, in request order, one or more
+cycles after the request transfers, and holds ``pf_rsp_valid`` and
+``pf_rsp_data`` stable until ``pf_rsp_ready``. The cluster accepts responses
+of requests that it no longer needs and drops them. Each request holds one
+entry of the eight-entry fetch buffer until its response, so at most eight
+requests are outstanding.
 
 Data ports
 ----------
 
 A data request transfers in a cycle in which ``dX_req`` and ``dX_gnt`` are
-both high. Requests are always aligned doublewords with byte enables. While
-``dX_req`` is high and not granted, ``dX_we``, ``dX_addr``, ``dX_be`` and
-``dX_wdata`` stay stable. A load returns its doubleword with ``dX_rvalid`` one
-or more cycles after its grant, in request order per port. The cluster accepts
-load data in every cycle, stalled or not. A store has no response.
+both high. Requests are always aligned doublewords with byte enables. Once
+raised, ``dX_req`` stays high until the grant, and ``dX_we``, ``dX_addr``,
+``dX_be`` and ``dX_wdata`` stay stable with it. A load returns its doubleword
+with ``dX_rvalid`` one or more cycles after its grant, in request order per
+port. The cluster accepts load data in every cycle, stalled or not. A store
+has no response.
 
 ``dX_gnt`` and ``l1d_stall`` must be driven from flops in the memory and must
-not depend on the same cycle's request. The cluster's timing constraints give
-them an input delay of 25% of the clock period.
+not depend on the same cycle's request, because they feed the stall. The
+cluster's timing constraints give them an input delay of 25% of the clock
+period, and every other input and every output 30%.
 
 Accesses take effect in the memory in the order of their grant cycles, across
 both ports. Only the order of an A and a B transfer granted in the same cycle
@@ -137,16 +139,18 @@ cycle, high in the next) sets the line's flag in IFR. While ``rst_n`` is low
 each edge detector loads the line's level, so a line held high through reset
 raises no interrupt, and an edge in the first cycle after reset does.
 
-Every output of the cluster is driven from a flop. From the first rising edge
-with ``rst_n`` low the cluster drives no fetch or data request and accepts no
-fetch response (``pf_rsp_ready`` is low). The memories share ``rst_n``, and a
-transfer at a rising edge where ``rst_n`` is low counts on neither side: a
-fetch request, a fetch response, a data grant or load data seen at such an
-edge is dropped by the cluster and must be dropped by the memory too, even
-where the other side's valid and ready were both high. Reset clears both register
-files, the fetch buffer, every pipeline stage, the branch queue and the
-return queues, and loads the control registers with the reset values given
-under Control registers. After reset the cluster fetches from
+Because the outputs come from flops, the cluster drives no fetch or data
+request and accepts no fetch response (``pf_rsp_ready`` is low) from the first
+rising edge with ``rst_n`` low. At the first rising edge with ``rst_n`` high
+again there is still no request and ``pf_rsp_ready`` is still low. The first
+fetch request and ``pf_rsp_ready`` rise after that edge. The memories share
+``rst_n``, and a transfer at a rising edge where ``rst_n`` is low counts on
+neither side: a fetch request, a fetch response, a data grant or load data
+seen at such an edge is dropped by the cluster and must be dropped by the
+memory too, even where the other side's valid and ready were both high. Reset
+clears both register files, the fetch buffer, every pipeline stage, the branch
+queue and the return queues, and loads the control registers with the reset
+values given under Control registers. After reset the cluster fetches from
 ``{boot_addr, 9'b0}``, the reset vector. The memories must drop requests that
 are still outstanding when reset is asserted, because the cluster's counters
 restart from zero.
@@ -180,10 +184,21 @@ Pipeline
 Every cycle is either an issue cycle, in which the whole cluster from DP on
 advances, or a stall cycle, in which every pipeline register, register write,
 memory request, branch counter and control register holds its value. The
-fetch side keeps running during stall cycles. A cycle is a stall cycle when
-``l1d_stall`` is high, when a data request of the packet in E2 is not granted,
-when the second transfer of a split access is presented, when a load in E5
-has no data yet, or when DP must supply a packet and has none complete.
+fetch side keeps running during stall cycles, load data is accepted, and
+interrupt edges still set their flags in IFR. A cycle is a stall cycle when
+any of these holds:
+
+* ``l1d_stall`` is high.
+* A data request of the packet in E2 is not granted.
+* The first transfer of a split access is granted. The second transfer is
+  presented in the next cycle.
+* A load is in E5 and not all of its data has returned in earlier cycles.
+  Data that returns in the cycle the load is in E5 is used one cycle later.
+* DP must supply a packet and has none complete.
+
+After reset, and after an interrupt or exception entry, DP supplies no packet
+until the first one it builds, so those cycles are empty issue cycles and not
+stall cycles.
 
 A packet *issues* in the issue cycle in which it completes E1 without being
 annulled. In what follows "cycle *t*" always counts issue cycles only.
@@ -1349,6 +1364,12 @@ Where requests meet
      - Target issues; remaining NOP cycles are dropped
    * - Interrupt and illegal packet at one boundary
      - Interrupt taken; packet checked again after the return
+   * - MVC write of IRP or NRP issued with B IRP or B NRP or in its delay slots
+     - The return keeps the target that it read when it issued
+   * - MVC write of the return state (IRQS, IRQT0-IRQT4, NRQS, NRQT0-NRQT4) issued with the return that restores it, or in its first three delay slots
+     - The return restores the written value
+   * - The same write issued in the fourth or fifth delay slot of that return
+     - The return restores the old value, because it reads its state when its target packet is dispatched, two cycles before that packet issues. The register keeps the written value
 
 Cycle diagrams
 ==============
@@ -1451,9 +1472,33 @@ Split access
 ------------
 
 LDNW at address 0x1006 needs bytes 0x1006 to 0x1009. The first transfer
-(address 0x1000, byte enables 0xC0) is presented in E2. In the next cycle,
-a stall cycle, the second transfer (0x1008, byte enables 0x03) is presented.
-E5 merges both words when both have returned.
+(address 0x1000, byte enables 0xC0) is presented in E2, and the cycle of its
+grant is a stall cycle. The second transfer (0x1008, byte enables 0x03) is
+presented in the next cycle, and the packet leaves E2 in the cycle of that
+grant. With grants in the cycle of each request the access costs one stall
+cycle. E5 merges both doublewords once both have returned.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - da_req
+     - Address
+     - da_be
+     - da_gnt
+     - Note
+   * - 20
+     - 1
+     - 0x1000
+     - 0xC0
+     - 1
+     - stall; first transfer
+   * - 21
+     - 1
+     - 0x1008
+     - 0x03
+     - 1
+     - issue cycle; second transfer, the packet leaves E2
 
 Exception entry
 ---------------
