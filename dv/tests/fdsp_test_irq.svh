@@ -491,70 +491,81 @@ class irq_return_mvc_test extends fdsp_irq_test;
   endfunction
 endclass
 
-// An illegal packet with NMI or INT4 at its boundary, checked again after the return
-// A return reads its saved entries when its fourth delay slot issues
-class irq_return_state_test extends fdsp_irq_test;
+// Interrupts in the first delay slot of a branch, whose handlers clear IRP in the first delay
+// slot of B IRP and IRQS in the third or the fourth. The return took its target at issue and
+// reads its state when its target is dispatched, so only the clear in the third slot drops the
+// saved branch.
+class irq_return_state_mvc_test extends fdsp_irq_test;
   function new(string test_name, int unsigned test_seed);
     super.new(test_name, test_seed);
-    start_ier = 32'h70;
-    min_interrupts = 3;
-  endfunction
-
-  // INT4 writes IRQS in the third delay slot of B IRP, INT5 in the fourth, INT6 in the fifth
-  static function int write_slot(int vector);
-    return vector - 1;
+    start_ier = 32'h30;
+    min_interrupts = 2;
   endfunction
 
   virtual function void maskable_vector(int vector);
-    if (vector >= 4 && vector <= 6) begin
-      prog.add_b(U_S2, $sformatf("state_int%0d", vector));
+    if (vector == 4 || vector == 5) begin
+      prog.add_b(U_S2, $sformatf("clear_irqs_int%0d", vector));
       void'(prog.endp());
       void'(prog.pkt(nop(5)));
     end else super.maskable_vector(vector);
   endfunction
 
-  // Point entry 1 at the packet two after the boundary, then return
+  // Clear IRP in the first delay slot of B IRP and IRQS in the given one
+  function void clear_handler(string name, int vector, int slot);
+    prog.label(name);
+    log_entry(vector);
+    constant(U_S1, IRQ_SCRATCH, 32'h0);
+    void'(prog.pkt(birp(U_S1)));
+    void'(prog.pkt(mvc_to(U_S1, CTL_IRP, IRQ_SCRATCH)));
+    void'(prog.pkt(nop(slot - 2)));
+    void'(prog.pkt(mvc_to(U_S1, CTL_IRQS, IRQ_SCRATCH)));
+    void'(prog.pkt(nop(5 - slot)));
+  endfunction
+
   virtual function void handlers();
-    for (int vector = 4; vector <= 6; vector++) begin
-      prog.label($sformatf("state_int%0d", vector));
-      log_entry(vector);
-
-      // Set IRQT0 to IRP + 8 before the return
-      void'(prog.pkt(mvc_from(U_S1, CTL_IRP, IRQ_SCRATCH)));
-      void'(prog.pkt(rk(OPC_ADDK, U_L1, 8, IRQ_SCRATCH, IRQ_SCRATCH)));
-      void'(prog.pkt(mvc_to(U_S1, CTL_IRQT0, IRQ_SCRATCH)));
-      void'(prog.pkt(mvk(U_S1, 1, IRQ_SCRATCH)));
-
-      // Write IRQS with entry 1 valid in one delay slot
-      void'(prog.pkt(birp(U_S1)));
-      for (int slot = 1; slot <= 5; slot++) begin
-        if (slot == write_slot(vector)) void'(prog.pkt(mvc_to(U_S1, CTL_IRQS, IRQ_SCRATCH)));
-        else void'(prog.pkt(nop(1)));
-      end
-    end
+    clear_handler("clear_irqs_int4", 4, 3);
+    clear_handler("clear_irqs_int5", 5, 4);
   endfunction
 
   virtual function void build();
+    bit [31:0] boundary_addr[$];
+    bit [31:0] addr;
     irq_prologue();
-    void'(prog.pkt(rr(OPC_SUB, U_L1, 10, 10, 10)));
+    constant(U_S2, VALUE, 32'h10);
+    constant(U_S2, 21, 32'h20);
+    void'(prog.pkt(rr(OPC_SUB, U_L1, 10, 10, 10), rr(OPC_SUB, U_L2, 12, 12, 12)));
+    void'(prog.pkt(rr(OPC_SUB, U_L1, 11, 11, 11)));
 
-    // Raise each line before a boundary packet, a skipped packet and a landing packet
-    for (int vector = 4; vector <= 6; vector++) begin
-      void'(prog.pkt(mvk(U_S1, 0, 18)));
-      constant(U_S2, VALUE, 32'(1) << vector);
-      void'(prog.pkt(mvc_to(U_S2, CTL_ISR, VALUE)));
+    for (int level = 0; level < 2; level++) begin
+      // Set the flag in the branch packet, so that the interrupt is taken at the first slot
+      for (int slot = 0; slot < 6; slot++) begin
+        if (slot == 0) begin
+          prog.add_b(U_S1, $sformatf("state_target_%0d", level));
+          prog.add(mvc_to(U_S2, CTL_ISR, level == 0 ? VALUE : 21));
+        end
+        prog.add(rk(OPC_ADDK, U_L1, 1, 10, 10));
+        addr = prog.endp();
+        if (slot == 1) boundary_addr.push_back(addr);
+      end
+
+      // Reached only when the saved branch was dropped
+      void'(prog.pkt(rk(OPC_ADDK, U_L1, 1, 11, 11)));
       void'(prog.pkt(nop(1)));
-      void'(prog.pkt(mvk(U_S1, 16'hBAD, 18)));
-      void'(prog.pkt(rk(OPC_ADDK, U_L1, 1, 10, 10)));
-      void'(prog.pkt(nop(1)));
-      result(18, $sformatf("packet after the INT%0d boundary, IRQS written in slot %0d", vector,
-                           write_slot(vector)), write_slot(vector) <= 3 ? 32'h0 : 32'hBAD);
+      prog.label($sformatf("state_target_%0d", level));
+      void'(prog.pkt(rk(OPC_ADDK, U_L2, 1, 12, 12)));
     end
-    result(10, "landing packets reached", 32'd3);
+
+    void'(prog.pkt(nop(1)));
+    result(10, "branch and delay-slot packets", 32'd12);
+    result(11, "fall-through packets", 32'd1);
+    void'(prog.pkt(rr(OPC_MV, U_L1, 0, 12, 20, 1'b1)));
+    result(20, "targets", 32'd2);
+    expect_log('{4, 5}, boundary_addr);
     irq_epilogue();
   endfunction
 endclass
 
+// An illegal packet with NMI or INT4 at its boundary, checked again after the return
 class irq_illegal_test extends fdsp_irq_test;
   bit use_nmi;
 

@@ -275,8 +275,8 @@ package fdsp_tests_pkg;
         irq_return_mvc_test created = new(name, seed);
         test = created;
       end
-      "irq_return_state": begin
-        irq_return_state_test created = new(name, seed);
+      "irq_return_state_mvc": begin
+        irq_return_state_mvc_test created = new(name, seed);
         test = created;
       end
       "irq_illegal_nmi", "irq_illegal_int4": begin
