@@ -1252,9 +1252,9 @@ flag, and one issued in *t+L* or earlier reads the old value. An MVC write of
 the register issued in *t+L* or earlier is ORed with the flag, so the flag
 stays set; one issued in *t+L+1* or later replaces it.
 
-An interrupt line that is high in a cycle and was low in the cycle before sets
-its IFR flag at the end of that cycle, in stall cycles too. Recognition and an
-MVC read of IFR see the flag from the next cycle on.
+The IFR flag of an interrupt edge is set at the end of the cycle in which the
+line is first high, so recognition and an MVC read of IFR see it from the next
+cycle on.
 
 Exceptions and interrupts
 =========================
