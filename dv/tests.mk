@@ -326,7 +326,7 @@ FILES_m_tile_s1 = dv/unit/mul/m_tile.f
 SEED_m_tile_s1 = 1
 
 # Binary32 pipes
-TESTS += fp_unit_s1 fp_unit_s2 fp_round
+TESTS += fp_unit_s1 fp_unit_s2
 TOP_fp_unit_s1 = fdsp_fp_tb
 FILES_fp_unit_s1 = dv/unit/fp/fp.f
 SEED_fp_unit_s1 = 1
@@ -335,9 +335,6 @@ TOP_fp_unit_s2 = fdsp_fp_tb
 FILES_fp_unit_s2 = dv/unit/fp/fp.f
 SEED_fp_unit_s2 = 2
 ARGS_fp_unit_s2 = +FP_VECTORS_DIR=$(CURDIR)/dv/tests/cases/fp_vectors
-TOP_fp_round = fdsp_fp_round_tb
-FILES_fp_round = dv/unit/fp/fp_round.f
-ARGS_fp_round = +FP_VECTORS_DIR=$(CURDIR)/dv/tests/cases/fp_vectors
 
 # Binary32 and circular addressing through the cluster
 TESTS += top_fp_vectors_s1 top_fp_vectors_s2

@@ -19,7 +19,6 @@ fdsp_regfile.sv
 fdsp_operand_route.sv
 fdsp_ls_lanes.sv
 fdsp_ls_unit.sv
-fdsp_fp_round.sv
 fdsp_fp_lane.sv
 fdsp_fp_unit.sv
 fdsp_m_tile.sv

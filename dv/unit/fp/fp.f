@@ -3,7 +3,6 @@
 ../../../rtl/fdsp_opnd_if.sv
 ../../../rtl/fdsp_wport_if.sv
 ../../../rtl/fdsp_decode.sv
-../../../rtl/fdsp_fp_round.sv
 ../../../rtl/fdsp_fp_lane.sv
 ../../../rtl/fdsp_fp_unit.sv
 ../../../rtl/fdsp_fp_unit_checker.sv

@@ -155,7 +155,7 @@ data memory, as the requirements state them.
 | Routed netlist against the RTL | proved equal | equivalent (mode replace, registers free) | `make pnr` |
 | Routed netlist from X, `loop_kernel` | passes, every control output known after reset | passes, no cycle with an unknown control output | `make pnr` |
 | Formal proofs | pass | result latency of every .L, .S, .M, binary32 and .D/load unit of both sides and load/store transfers under stall, proved unbounded; pipeline control (entries only at boundaries and never during a return, annulled packets, stall hold, write collisions) at small sizes, unbounded; fetch, expansion and dispatch in program order with nothing skipped or repeated, bounded at nine cycles from reset | `make formal` |
-| Mutants | every one killed, at most two waived | 106 rows, from 8 to 11 in each unit and 53 in control logic: 101 killed, 3 proved equivalent (m088, m105, m120), 2 waived (m108, m111); 1 min 45 s with three jobs | `make mutants` |
+| Mutants | every one killed, at most two waived | 105 rows, from 7 to 11 in each unit and 53 in control logic: 100 killed, 3 proved equivalent (m088, m105, m120), 2 waived (m108, m111); 1 min 45 s with three jobs | `make mutants` |
 | Line and branch coverage | 90% each | lines 97.3% (1863 of 1915) and branches 95.0% (782 of 823) of `rtl/` before exclusions, 100% of both after the 93 listed exclusions, all 71 cover points hit, all 106 cluster tests passed | `make coverage` |
 
 The random-wait program-memory runs are reported and not held to the requirements, which are
@@ -207,11 +207,7 @@ its reason.
 - `make coverage` excludes 93 points, listed with reasons in `dv/coverage_waivers.txt`. Of these,
   53 are arms that end in `return`, which Verilator 5.052 never counts even when they are taken,
   34 lie in functions that fold to constants during elaboration, and 6 are defaults and an
-  internal-error flag that no program can reach. The binary32 rounding module
-  (`rtl/fdsp_fp_round.sv`) is no longer instantiated in the cluster, so these figures leave it
-  out. Only its unit test `fp_round` runs it.
-- The binary32 rounding module `rtl/fdsp_fp_round.sv` is still in the shipped file list with
-  its unit test, although neither the .L/.S nor the .M binary32 pipe instantiates it any more.
+  internal-error flag that no program can reach.
 - `rtl/fdsp_pkg.sv` still holds the former pre-decode function (`predecode` and its `predec_t`),
   which no RTL module calls any more. The unit testbenches of .L/.S, .D and pipeline control use
   it as a second decoder, against which they check the DC decode.
