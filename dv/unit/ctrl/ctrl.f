@@ -8,5 +8,6 @@
 ../../../rtl/fdsp_decode.sv
 ../../../rtl/fdsp_dispatch_checker.sv
 ../../../rtl/fdsp_pipe_ctrl_checker.sv
+-F ../common/common.f
 fdsp_ctrl_tb_pkg.sv
 fdsp_ctrl_tb.sv

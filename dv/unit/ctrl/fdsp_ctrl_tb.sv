@@ -2,6 +2,7 @@
 
 module fdsp_ctrl_tb;
   import fdsp_pkg::*;
+  import fdsp_predecode_pkg::*;
   import fdsp_ctrl_tb_pkg::*;
 
   localparam logic [31:9] BOOT = 23'h8;

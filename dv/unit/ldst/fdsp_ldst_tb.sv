@@ -2,6 +2,7 @@
 
 module fdsp_ldst_tb
   import fdsp_pkg::*;
+  import fdsp_predecode_pkg::*;
   import fdsp_ldst_tb_pkg::*;
 #(
     parameter slot_e SLOT = SLOT_D1

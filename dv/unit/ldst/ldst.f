@@ -8,6 +8,7 @@
 ../../../rtl/fdsp_d_unit.sv
 ../../../rtl/fdsp_lsq.sv
 ../../../rtl/fdsp_lsq_checker.sv
+-F ../common/common.f
 fdsp_ldst_tb_pkg.sv
 fdsp_ldst_mem_model.sv
 fdsp_ldst_tb.sv

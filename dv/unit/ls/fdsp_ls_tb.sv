@@ -2,6 +2,7 @@
 
 module fdsp_ls_tb;
   import fdsp_pkg::*;
+  import fdsp_predecode_pkg::*;
   import fdsp_ls_model_pkg::*;
 
   localparam int unsigned CYCLE_LIMIT = 400000;

@@ -7,5 +7,6 @@
 ../../../rtl/fdsp_ls_lanes.sv
 ../../../rtl/fdsp_ls_unit.sv
 ../../../rtl/fdsp_ls_unit_checker.sv
+-F ../common/common.f
 fdsp_ls_model_pkg.sv
 fdsp_ls_tb.sv

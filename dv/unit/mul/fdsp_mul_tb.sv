@@ -2,6 +2,7 @@
 
 module fdsp_mul_tb;
   import fdsp_pkg::*;
+  import fdsp_predecode_pkg::*;
   import fdsp_mul_model_pkg::*;
   import fdsp_fp_vectors_pkg::*;
 

@@ -13,6 +13,7 @@
 ../../../rtl/fdsp_m_fp.sv
 ../../../rtl/fdsp_m_unit.sv
 ../../../rtl/fdsp_m_unit_checker.sv
+-F ../common/common.f
 ../../tests/cases/fp_vectors/fdsp_fp_vectors_pkg.sv
 fdsp_mul_model_pkg.sv
 fdsp_mul_tb.sv

@@ -1,0 +1,1 @@
+fdsp_predecode_pkg.sv

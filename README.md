@@ -208,9 +208,11 @@ its reason.
   53 are arms that end in `return`, which Verilator 5.052 never counts even when they are taken,
   34 lie in functions that fold to constants during elaboration, and 6 are defaults and an
   internal-error flag that no program can reach.
-- `rtl/fdsp_pkg.sv` still holds the former pre-decode function (`predecode` and its `predec_t`),
-  which no RTL module calls any more. The unit testbenches of .L/.S, .D and pipeline control use
-  it as a second decoder, against which they check the DC decode.
+- The unit testbenches of .L/.S, .D, .M and pipeline control check the DC decode against the
+  pre-decode function of `dv/unit/common/fdsp_predecode_pkg.sv`. That function calls the
+  classification helpers of `rtl/fdsp_pkg.sv` (for example `ls_is_pack_op`, `ls_is_fp_op` and
+  `ctl_reg_writable`), so a fault in one of these helpers changes the design and the second
+  decoder alike, and this check cannot see it.
 - The three equivalent mutants elaborate to netlists identical to the design's, which the mutant
   rule takes as their proof, so it relies on the elaborator folding each change correctly. For a
   netlist that differs, the rule runs the unit's eqy script instead.
