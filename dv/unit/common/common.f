@@ -1,1 +1,2 @@
 fdsp_predecode_pkg.sv
+fdsp_packet_decode.sv

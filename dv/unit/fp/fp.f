@@ -6,5 +6,6 @@
 ../../../rtl/fdsp_fp_lane.sv
 ../../../rtl/fdsp_fp_unit.sv
 ../../../rtl/fdsp_fp_unit_checker.sv
+-F ../common/common.f
 ../../tests/cases/fp_vectors/fdsp_fp_vectors_pkg.sv
 fdsp_fp_tb.sv

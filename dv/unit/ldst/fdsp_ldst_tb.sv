@@ -88,37 +88,14 @@ module fdsp_ldst_tb
   fdsp_issue_if issue ();
 
   // Decode both packets as DC does, because the testbench drives E1 itself
-  dec_t [PACKET_UNITS-1:0] dc_dec;
-  dec_t [PACKET_UNITS-1:0] e1_dec;
-
-  for (genvar i = 0; i < PACKET_UNITS; i++) begin : g_decode
-    fdsp_decode #(
-        .SLOT(slot_e'(i))
-    ) u_dc_decode (
-        .clk(clk),
-        .rst_n(rst_n),
-        .stall(1'b1),
-        .kill(1'b0),
-        .uop(issue.dc_pkt.uop[i]),
-        .dc_dec(dc_dec[i]),
-        .e1_dec()
-    );
-
-    fdsp_decode #(
-        .SLOT(slot_e'(i))
-    ) u_e1_decode (
-        .clk(clk),
-        .rst_n(rst_n),
-        .stall(1'b1),
-        .kill(1'b0),
-        .uop(issue.e1_pkt.uop[i]),
-        .dc_dec(e1_dec[i]),
-        .e1_dec()
-    );
-  end
-
-  assign issue.dc_dec = dc_dec;
-  assign issue.e1_dec = e1_dec;
+  fdsp_packet_decode u_decode (
+      .clk(clk),
+      .rst_n(rst_n),
+      .dc_pkt(issue.dc_pkt),
+      .e1_pkt(issue.e1_pkt),
+      .dc_dec(issue.dc_dec),
+      .e1_dec(issue.e1_dec)
+  );
 
   // Decoder of the unit's own slot, driven alone by the decode check
   uop_t probe_uop;
