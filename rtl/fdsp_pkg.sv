@@ -445,12 +445,6 @@ package fdsp_pkg;
     return op == OP_FADD2 || op == OP_FSUB2 || op == OP_INTSP || op == OP_SPINT;
   endfunction
 
-  function automatic rd_spec_t rd_none();
-    rd_spec_t spec;
-    spec = '0;
-    return spec;
-  endfunction
-
   function automatic rd_spec_t rd_reg(input logic [4:0] num, input width_e width,
                                       input logic xpath);
     rd_spec_t spec;
