@@ -9,6 +9,7 @@ module fdsp_ls_unit_checker
     input logic rst_n,
     input logic stall,
     input logic commit,
+    input logic kill,
     input logic wr_en,
     input logic res_valid,
     input logic [4:0] res_reg,
@@ -74,8 +75,10 @@ module fdsp_ls_unit_checker
   branch_target_aligned :
   assert property (@(posedge clk) disable iff (!rst_n) br_valid |-> br_target[0] == 1'b0);
 
+  // An undefined MVC still reaches E1, where its packet is annulled
   mvc_writable :
-  assert property (@(posedge clk) disable iff (!rst_n) mvc_valid |-> ctl_reg_writable(mvc_num));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mvc_valid && !kill |-> ctl_reg_writable(mvc_num));
 
   one_control_action :
   assert property (@(posedge clk) disable iff (!rst_n) !(br_valid && mvc_valid));
@@ -89,6 +92,7 @@ bind fdsp_ls_unit fdsp_ls_unit_checker #(
     .rst_n(rst_n),
     .stall(issue.stall),
     .commit(commit),
+    .kill(issue.e1_kill),
     .wr_en(write_en),
     .res_valid(wp_int.res.valid),
     .res_reg(wp_int.res.reg_num),
