@@ -644,3 +644,7 @@ TESTS += top_irq_return_in_flight
 TOP_top_irq_return_in_flight = fdsp_tb_top
 FILES_top_irq_return_in_flight = dv/tb/fdsp_tb.f
 ARGS_top_irq_return_in_flight = +TEST=irq_return_in_flight
+TESTS += top_encodings
+TOP_top_encodings = fdsp_tb_top
+FILES_top_encodings = dv/tb/fdsp_tb.f
+ARGS_top_encodings = +TEST=encodings
