@@ -457,7 +457,7 @@ causes, EFR records the first of this list.
      - Case
    * - 0
      - Undefined encoding
-     - Any instruction of the packet is undefined (reserved predicate, opcode, format or register alignment, x where not allowed)
+     - Any instruction of the packet is undefined (reserved predicate, opcode or format, a nonzero field that must be 0, register alignment, x where not allowed)
    * - 1
      - Unit conflict
      - Two instructions for one unit, two NOPs, or nine chained slots (no p-bit of 0 among eight slots)
@@ -692,10 +692,10 @@ LMR.SATF.
      - branch to src2 with bit 0 cleared (x allowed; dst and src1 fields must be 0)
    * - op F1
      - B IRP
-     - branch to IRP and restore the IRP return state (all fields 0)
+     - branch to IRP and restore the IRP return state (dst, src2, src1 and x must be 0)
    * - op F2
      - B NRP
-     - branch to NRP and restore the NRP return state (all fields 0)
+     - branch to NRP and restore the NRP return state (dst, src2, src1 and x must be 0)
    * - op F3
      - MVC to
      - control register number dst = src2 (x allowed; src1 must be 0)
