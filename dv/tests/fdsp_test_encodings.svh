@@ -6,6 +6,8 @@ class encodings_test extends fdsp_test;
   localparam bit [31:0] VALUE_B4 = 32'h0F0F_0001;
   localparam bit [31:0] VALUE_A9 = 32'h0000_1000;
   localparam bit [31:0] VALUE_A10 = 32'h0000_0100;
+  localparam bit [31:0] VALUE_A13 = 32'h1357_9BDF;
+  localparam bit [31:0] RETURN_ADDR = 32'h0000_0800;
 
   int word_count = 0;
   int compact_count = 0;
@@ -119,13 +121,30 @@ class encodings_test extends fdsp_test;
     expect_word("ADD over the cross path beside MVK", OUT_ADDR + 16, VALUE_A3 + VALUE_B4);
   endfunction
 
+  // A return takes a predicate like any branch; the taken one skips the MVK
+  function void predicated_return();
+    constant(U_S1, 1, 1);
+    constant(U_S1, 13, VALUE_A13);
+    constant(U_S1, 5, RETURN_ADDR);
+    void'(prog.pkt(mvc_to(U_S1, CTL_IRP, 5)));
+    void'(prog.pkt(birp(U_S2, C_NA1)));
+    void'(prog.pkt(birp(U_S2, C_A1)));
+    void'(prog.pkt(nop(5)));
+    void'(prog.pkt(mvk(U_S1, 'h0BAD, 13)));
+    if (prog.here() > RETURN_ADDR) $error("%s: program reaches past the return address", name);
+    prog.org(RETURN_ADDR);
+    void'(prog.pkt(st(LS_W, AM_CST, U_D1, 5, 20, 13)));
+    expect_word("predicated B IRP", OUT_ADDR + 20, VALUE_A13);
+  endfunction
+
   virtual function void build();
     prologue();
     ignored_fields();
     undefined_words();
     undefined_halves();
-    $display("[%s] %0d undefined words, %0d undefined compact halves, 5 ignored-field results", name,
-             word_count, compact_count);
+    predicated_return();
+    $display("[%s] %0d undefined words, %0d undefined compact halves, 6 legal-encoding results",
+             name, word_count, compact_count);
     epilogue();
   endfunction
 
