@@ -93,6 +93,21 @@ class encodings_test extends fdsp_test;
     prog.fp_end();
   endfunction
 
+  // A branch to the header word of a fetch packet whose layout marks no compact word
+  function void zero_layout_header_branch();
+    bit [31:0] base;
+    prog.add_b(U_S1, "zero_layout_header");
+    void'(prog.endp());
+    void'(prog.pkt(nop(5)));
+    prog.align_fp();
+    base = prog.here();
+    prog.fp_begin();
+    prog.fp_end();
+    prog.label_at("zero_layout_header", base + 28);
+    expect_exception(base + 28, 4, CAUSE_UNDEFINED);
+    $display("[%s] undefined at %h: branch to the header word of layout 0", name, base + 28);
+  endfunction
+
   // Fields that the rules ignore, checked by the values written
   function void ignored_fields();
     constant_pair(3, VALUE_A3, 4, VALUE_B4);
@@ -142,6 +157,7 @@ class encodings_test extends fdsp_test;
     ignored_fields();
     undefined_words();
     undefined_halves();
+    zero_layout_header_branch();
     predicated_return();
     $display("[%s] %0d undefined words, %0d undefined compact halves, 6 legal-encoding results",
              name, word_count, compact_count);
