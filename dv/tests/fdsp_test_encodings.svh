@@ -91,6 +91,14 @@ class encodings_test extends fdsp_test;
     compact_count += 2;
     $display("[%s] undefined compact at %h and %h: reserved header bits", name, addr, addr + 2);
     prog.fp_end();
+
+    // The compact branch takes a reserved predicate from the header
+    prog.fp_begin(1'b0, 0, 1'b1);
+    undefined_compact("B with bcreg 0 and bz 1", c_b(0, 0));
+    prog.fp_end();
+    prog.fp_begin(1'b0, 7, 1'b0);
+    undefined_compact("B with bcreg 7", c_b(1, 0));
+    prog.fp_end();
   endfunction
 
   // A branch to the header word of a fetch packet whose layout marks no compact word
