@@ -60,7 +60,7 @@ First review
      - A 128-bit .M src2 marked as a cross-path operand is wider than the 64-bit path
      - minor
      - An undefined encoding
-     - ``firs4_cross``; the ``mul`` unit testbench decodes every .M opcode with random fields
+     - ``firs4_cross``, ``encodings`` (MPYR8 and FMPY4 with x); the ``mul`` unit testbench decodes every .M opcode with random fields
    * - 9
      - An irq line held high through reset sets its flag in the first cycle after reset
      - minor
