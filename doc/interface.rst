@@ -22,9 +22,8 @@ Ports
 =====
 
 There is one clock, ``clk``, and one synchronous active-low reset, ``rst_n``.
-Every input is sampled at the rising edge of ``clk`` and every output is
-driven from a flop or from logic that depends on flops and inputs of the same
-cycle as noted below.
+Every input is sampled at the rising edge of ``clk``, and every output is
+driven straight from a flop.
 
 .. list-table::
    :header-rows: 1
@@ -100,25 +99,28 @@ Program fetch
 Both fetch channels use valid/ready. A request transfers in a cycle in which
 ``pf_req_valid`` and ``pf_req_ready`` are both high. Once raised,
 ``pf_req_valid`` stays high with a stable address until the transfer. The
-memory returns one response per request, in request order, after any number
-of wait cycles, and holds ``pf_rsp_valid`` and ``pf_rsp_data`` stable until
-``pf_rsp_ready``. The cluster accepts responses of requests that it no longer
-needs and drops them. It never has more requests outstanding than free
-entries in its eight-entry fetch buffer.
+memory returns one response per request, in request order, one or more
+cycles after the request transfers, and holds ``pf_rsp_valid`` and
+``pf_rsp_data`` stable until ``pf_rsp_ready``. The cluster accepts responses
+of requests that it no longer needs and drops them. Each request holds one
+entry of the eight-entry fetch buffer until its response, so at most eight
+requests are outstanding.
 
 Data ports
 ----------
 
 A data request transfers in a cycle in which ``dX_req`` and ``dX_gnt`` are
-both high. Requests are always aligned doublewords with byte enables. While
-``dX_req`` is high and not granted, ``dX_we``, ``dX_addr``, ``dX_be`` and
-``dX_wdata`` stay stable. A load returns its doubleword with ``dX_rvalid`` one
-or more cycles after its grant, in request order per port. The cluster accepts
-load data in every cycle, stalled or not. A store has no response.
+both high. Requests are always aligned doublewords with byte enables. Once
+raised, ``dX_req`` stays high until the grant, and ``dX_we``, ``dX_addr``,
+``dX_be`` and ``dX_wdata`` stay stable with it. A load returns its doubleword
+with ``dX_rvalid`` one or more cycles after its grant, in request order per
+port. The cluster accepts load data in every cycle, stalled or not. A store
+has no response.
 
 ``dX_gnt`` and ``l1d_stall`` must be driven from flops in the memory and must
-not depend on the same cycle's request. The cluster's timing constraints give
-them an input delay of 25% of the clock period.
+not depend on the same cycle's request, because they feed the stall. The
+cluster's timing constraints give them an input delay of 25% of the clock
+period, and every other input and every output 30%.
 
 Accesses take effect in the memory in the order of their grant cycles, across
 both ports. Only the order of an A and a B transfer granted in the same cycle
@@ -137,16 +139,18 @@ cycle, high in the next) sets the line's flag in IFR. While ``rst_n`` is low
 each edge detector loads the line's level, so a line held high through reset
 raises no interrupt, and an edge in the first cycle after reset does.
 
-Every output of the cluster is driven from a flop. From the first rising edge
-with ``rst_n`` low the cluster drives no fetch or data request and accepts no
-fetch response (``pf_rsp_ready`` is low). The memories share ``rst_n``, and a
-transfer at a rising edge where ``rst_n`` is low counts on neither side: a
-fetch request, a fetch response, a data grant or load data seen at such an
-edge is dropped by the cluster and must be dropped by the memory too, even
-where the other side's valid and ready were both high. Reset clears both register
-files, the fetch buffer, every pipeline stage, the branch queue and the
-return queues, and loads the control registers with the reset values given
-under Control registers. After reset the cluster fetches from
+Because the outputs come from flops, the cluster drives no fetch or data
+request and accepts no fetch response (``pf_rsp_ready`` is low) from the first
+rising edge with ``rst_n`` low. At the first rising edge with ``rst_n`` high
+again there is still no request and ``pf_rsp_ready`` is still low. The first
+fetch request and ``pf_rsp_ready`` rise after that edge. The memories share
+``rst_n``, and a transfer at a rising edge where ``rst_n`` is low counts on
+neither side: a fetch request, a fetch response, a data grant or load data
+seen at such an edge is dropped by the cluster and must be dropped by the
+memory too, even where the other side's valid and ready were both high. Reset
+clears both register files, the fetch buffer, every pipeline stage, the branch
+queue and the return queues, and loads the control registers with the reset
+values given under Control registers. After reset the cluster fetches from
 ``{boot_addr, 9'b0}``, the reset vector. The memories must drop requests that
 are still outstanding when reset is asserted, because the cluster's counters
 restart from zero.
@@ -180,10 +184,21 @@ Pipeline
 Every cycle is either an issue cycle, in which the whole cluster from DP on
 advances, or a stall cycle, in which every pipeline register, register write,
 memory request, branch counter and control register holds its value. The
-fetch side keeps running during stall cycles. A cycle is a stall cycle when
-``l1d_stall`` is high, when a data request of the packet in E2 is not granted,
-when the second transfer of a split access is presented, when a load in E5
-has no data yet, or when DP must supply a packet and has none complete.
+fetch side keeps running during stall cycles, load data is accepted, and
+interrupt edges still set their flags in IFR. A cycle is a stall cycle when
+any of these holds:
+
+* ``l1d_stall`` is high.
+* A data request of the packet in E2 is not granted.
+* The first transfer of a split access is granted. The second transfer is
+  presented in the next cycle.
+* A load is in E5 and not all of its data has returned in earlier cycles.
+  Data that returns in the cycle the load is in E5 is used one cycle later.
+* DP must supply a packet and has none complete.
+
+After reset, and after an interrupt or exception entry, DP supplies no packet
+until the first one it builds, so those cycles are empty issue cycles and not
+stall cycles.
 
 A packet *issues* in the issue cycle in which it completes E1 without being
 annulled. In what follows "cycle *t*" always counts issue cycles only.
@@ -457,7 +472,7 @@ causes, EFR records the first of this list.
      - Case
    * - 0
      - Undefined encoding
-     - Any instruction of the packet is undefined (reserved predicate, opcode, format or register alignment, x where not allowed)
+     - Any instruction of the packet is undefined (reserved predicate, opcode or format, a nonzero field that must be 0, register alignment, x where not allowed)
    * - 1
      - Unit conflict
      - Two instructions for one unit, two NOPs, or nine chained slots (no p-bit of 0 among eight slots)
@@ -692,10 +707,10 @@ LMR.SATF.
      - branch to src2 with bit 0 cleared (x allowed; dst and src1 fields must be 0)
    * - op F1
      - B IRP
-     - branch to IRP and restore the IRP return state (all fields 0)
+     - branch to IRP and restore the IRP return state (dst, src2, src1 and x must be 0)
    * - op F2
      - B NRP
-     - branch to NRP and restore the NRP return state (all fields 0)
+     - branch to NRP and restore the NRP return state (dst, src2, src1 and x must be 0)
    * - op F3
      - MVC to
      - control register number dst = src2 (x allowed; src1 must be 0)
@@ -1145,12 +1160,12 @@ not listed read as 0 and ignore writes.
      - read only
    * - 3
      - ISR
-     - writing 1 to bit 15:4 sets the IFR flag
+     - 15:4, a 1 sets the IFR flag of INT4 to INT15
      - 
      - write only
    * - 4
      - ICR
-     - writing 1 to bit 15:4 or 1 clears the IFR flag
+     - 15:4 and 1, a 1 clears the IFR flag of INT4 to INT15 or NMI
      - 
      - write only
    * - 5
@@ -1210,9 +1225,14 @@ not listed read as 0 and ignore writes.
      - read/write
 
 The kind of a saved branch is 0 for an ordinary branch, 1 for B IRP and 2 for
-B NRP. EFR bit 31 is set when the register files see two writes to one
-register in one cycle. It can only be set if the packet checks are wrong, and
-it never raises an exception by itself.
+B NRP. Kind 3 is reserved and must not be written.
+
+EFR bit 31 is set when the register files see two writes to one register in
+one cycle. It can only be set if the packet checks are wrong, and it never
+raises an exception by itself. For two writes that land in cycle *T*, an MVC
+read issued in *T+2* or later sees the bit, and one issued in *T+1* or earlier
+reads the old value. The register files keep their own flag set until reset,
+so from *T+2* on bit 31 reads 1 whatever is written to EFR.
 
 Writes that meet in one cycle:
 
@@ -1232,6 +1252,10 @@ flag, and one issued in *t+L* or earlier reads the old value. An MVC write of
 the register issued in *t+L* or earlier is ORed with the flag, so the flag
 stays set; one issued in *t+L+1* or later replaces it.
 
+The IFR flag of an interrupt edge is set at the end of the cycle in which the
+line is first high, so recognition and an MVC read of IFR see it from the next
+cycle on.
+
 Exceptions and interrupts
 =========================
 
@@ -1239,8 +1263,8 @@ Interrupts and exceptions are taken at one boundary, the packet about to
 complete E1. On entry that packet and every packet behind it are annulled.
 Everything issued before it completes. The empty packets of a multi-cycle
 NOP are no boundary: an interrupt waits until the NOP's last cycle has
-issued. Between the boundary and the first
-packet of the handler the cycles are empty issue cycles, not stall cycles.
+issued. Between the boundary and the first packet of the handler the cycles
+are empty issue cycles, not stall cycles.
 The first handler packet issues only when no write from before the boundary
 is still in flight, so the handler sees a settled machine.
 
@@ -1276,7 +1300,10 @@ them.
 ``B IRP`` and ``B NRP`` are branches with five delay slots. When the return's
 target packet P is dispatched, the saved entries take the place of the
 return's own queue entry, so with B IRP issued in cycle *t*, P issues in
-*t+6* and the target of entry *k* in *t+6+k*. When P reaches the E1 boundary,
+*t+6* and the target of entry *k* in *t+6+k*. The return takes its target
+from IRP or NRP in the cycle it issues and its saved entries in the cycle its
+fourth delay slot issues, so an MVC write of the return state in the fourth
+or fifth delay slot is not used by this return. When P reaches the E1 boundary,
 B IRP copies PGIE to GIE and B NRP sets NMIE. This happens even if P is
 annulled there, and before an exception or interrupt entry at that boundary
 updates the same bits. Interrupt recognition at P's boundary already uses the
@@ -1291,7 +1318,8 @@ NMIE and fetches from VTB + 64. If NMIE was already clear, EFR bit 30
 (nested exception) is set as well and NRP is overwritten. This is the case
 for an exception in the delay slots of B NRP, because NMIE is set only when
 its target reaches E1: the return state that B NRP was about to restore is
-lost. GIE and PGIE are not changed. Software clears EFR by writing it.
+lost. GIE and PGIE are not changed. Software clears bits 0 to 4 and 30 of
+EFR by writing it.
 
 Interrupts
 ----------
@@ -1299,14 +1327,15 @@ Interrupts
 An interrupt is recognized at the boundary when its flag and enable are set,
 GIE and NMIE are set (NMI needs only NMIE), and no B IRP or B NRP is in
 flight. The flags and enables are read in the boundary cycle itself, so MVC
-writes issued before the boundary are in effect. Priority is NMI, then INT4
-to INT15 from INT4 down. An interrupt and an illegal packet at one boundary
-take the interrupt, and the packet is checked again after the return.
+writes issued before the boundary are in effect. NMI has the highest
+priority, followed by INT4 to INT15 in that order. An interrupt and an illegal
+packet at one boundary take the interrupt, and the packet is checked again
+after the return.
 
 On entry to a maskable interrupt, P's address goes to IRP, the branches in
 flight to IRQS and IRQT, GIE to PGIE, and GIE is cleared. NMI entry saves to
 NRP, NRQS and NRQT and clears NMIE, leaving GIE and PGIE alone. Entry clears
-the taken interrupt's flag, NMI included, so a handler needs not write ICR.
+the taken interrupt's flag, NMI included, so a handler need not write ICR.
 An interrupt reaches its first handler packet within 16 cycles when no
 branch is in flight.
 
@@ -1349,6 +1378,12 @@ Where requests meet
      - Target issues; remaining NOP cycles are dropped
    * - Interrupt and illegal packet at one boundary
      - Interrupt taken; packet checked again after the return
+   * - MVC write of IRP or NRP issued with B IRP or B NRP or in its delay slots
+     - The return keeps the target that it read when it issued
+   * - MVC write of the return state (IRQS, IRQT0-IRQT4, NRQS, NRQT0-NRQT4) issued with the return that restores it, or in its first three delay slots
+     - The return restores the written value
+   * - The same write issued in the fourth or fifth delay slot of that return
+     - The return restores the old value, because it reads its state when its target packet is dispatched, two cycles before that packet issues. The register keeps the written value
 
 Cycle diagrams
 ==============
@@ -1451,9 +1486,33 @@ Split access
 ------------
 
 LDNW at address 0x1006 needs bytes 0x1006 to 0x1009. The first transfer
-(address 0x1000, byte enables 0xC0) is presented in E2. In the next cycle,
-a stall cycle, the second transfer (0x1008, byte enables 0x03) is presented.
-E5 merges both words when both have returned.
+(address 0x1000, byte enables 0xC0) is presented in E2, and the cycle of its
+grant is a stall cycle. The second transfer (0x1008, byte enables 0x03) is
+presented in the next cycle, and the packet leaves E2 in the cycle of that
+grant. With grants in the cycle of each request the access costs one stall
+cycle. E5 merges both doublewords once both have returned.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - da_req
+     - Address
+     - da_be
+     - da_gnt
+     - Note
+   * - 20
+     - 1
+     - 0x1000
+     - 0xC0
+     - 1
+     - stall; first transfer
+   * - 21
+     - 1
+     - 0x1008
+     - 0x03
+     - 1
+     - issue cycle; second transfer, the packet leaves E2
 
 Exception entry
 ---------------

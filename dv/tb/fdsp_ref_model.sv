@@ -402,6 +402,7 @@ package fdsp_ref_pkg;
     int expected_cause;
     reg_write_t landed[$];
     bit internal_error;
+    int internal_error_from;
 
     // Packet of this cycle
     fetch_slot_t pkt_slots[$];
@@ -410,6 +411,12 @@ package fdsp_ref_pkg;
     bit [31:0] pkt_next_fp;
     int pkt_next_index;
     int restore_kind;
+
+    // Return state at the start of each of the last three cycles
+    bit [31:0] past_irqs[3];
+    bit [31:0] past_nrqs[3];
+    bit [31:0] past_irqt[3][5];
+    bit [31:0] past_nrqt[3][5];
 
     // Statistics
     int packets;
@@ -448,6 +455,7 @@ package fdsp_ref_pkg;
       irp  = 0;
       nrp  = 0;
       efr  = 0;
+      internal_error_from = -1;
       lmr  = 0;
       amr  = 0;
       fpcr = 0;
@@ -455,6 +463,12 @@ package fdsp_ref_pkg;
       nrqs = 0;
       foreach (irqt[i]) irqt[i] = 0;
       foreach (nrqt[i]) nrqt[i] = 0;
+      foreach (past_irqs[i]) begin
+        past_irqs[i] = 0;
+        past_nrqs[i] = 0;
+        past_irqt[i] = irqt;
+        past_nrqt[i] = nrqt;
+      end
       pending.delete();
       pending_ctl.delete();
       pending_hw.delete();
@@ -678,6 +692,12 @@ package fdsp_ref_pkg;
       foreach (pending_ctl[i]) if (pending_ctl[i].land != cycle) keep_ctl.push_back(pending_ctl[i]);
       pending_ctl = keep_ctl;
 
+      // Record the return state of this cycle
+      past_irqs[cycle%3] = irqs;
+      past_nrqs[cycle%3] = nrqs;
+      past_irqt[cycle%3] = irqt;
+      past_nrqt[cycle%3] = nrqt;
+
       // Hardware updates win over MVC and OR into sticky bits
       keep_ctl.delete();
       foreach (pending_hw[i]) begin
@@ -691,8 +711,10 @@ package fdsp_ref_pkg;
       end
       pending_hw = keep_ctl;
 
-      // Two writes to one register set EFR bit 31 and raise no exception
-      if (internal_error) efr[31] = 1'b1;
+      // Two writes to one register set EFR bit 31 two cycles later and raise no exception.
+      // The register files hold their flag until reset, so an MVC write cannot clear the bit.
+      if (internal_error && internal_error_from < 0) internal_error_from = cycle + 2;
+      if (internal_error_from >= 0 && cycle >= internal_error_from) efr[31] = 1'b1;
       mul.begin_cycle(this);
       ifr |= edge_flags;
       edge_flags = 0;
@@ -708,14 +730,16 @@ package fdsp_ref_pkg;
         queue.delete(due_index);
       end
 
-      // Return: the saved entries take the place of the return
+      // Return: the saved entries take the place of the return. They are read when the
+      // target is dispatched, two cycles before it issues, so MVC writes issued in the last
+      // two delay slots of the return are not used.
       if (restore_kind == KIND_IRP) begin
-        restore_queue(irqs, irqt);
+        restore_queue(past_irqs[(cycle+1)%3], past_irqt[(cycle+1)%3]);
         pending_hw.push_back('{cycle + 1, HW_GIE_RESTORE, {31'd0, csr[1]}});
       end else if (restore_kind == KIND_NRP) begin
         restored_owner = nrp_owner;
         nrp_owner = 0;
-        restore_queue(nrqs, nrqt);
+        restore_queue(past_nrqs[(cycle+1)%3], past_nrqt[(cycle+1)%3]);
         pending_hw.push_back('{cycle + 1, HW_NMIE_SET, 32'd1});
       end
 

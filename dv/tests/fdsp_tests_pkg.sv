@@ -261,6 +261,7 @@ package fdsp_tests_pkg;
   `include "fdsp_test_cover.svh"
   `include "fdsp_test_closure.svh"
   `include "fdsp_test_stress.svh"
+  `include "fdsp_test_encodings.svh"
 
   // Select an interrupt test by name
   function automatic fdsp_test create_irq_test(string name, int unsigned seed);
@@ -281,6 +282,10 @@ package fdsp_tests_pkg;
       end
       "irq_return_mvc": begin
         irq_return_mvc_test created = new(name, seed);
+        test = created;
+      end
+      "irq_return_state_mvc": begin
+        irq_return_state_mvc_test created = new(name, seed);
         test = created;
       end
       "irq_illegal_nmi", "irq_illegal_int4": begin
@@ -477,6 +482,7 @@ package fdsp_tests_pkg;
     if (test == null) test = create_fe_flag_test(name, seed);
     if (test == null) test = create_closure_test(name, seed);
     if (test == null) test = create_stress_test(name, seed);
+    if (test == null) test = create_encoding_test(name, seed);
     return test;
   endfunction
 
