@@ -705,7 +705,7 @@ FILES_top_irq_random_mixed_zero_wait_s2017 = dv/tb/fdsp_tb.f
 SEED_top_irq_random_mixed_zero_wait_s2017 = 2017
 ARGS_top_irq_random_mixed_zero_wait_s2017 = +TEST=irq_random_mixed +FETCH_WAIT=zero +DATA_WAIT=zero
 
-# Failing seeds of the long runs
+# Undefined MVC writes, from a long-run seed and directed
 TESTS += top_random_illegal_s1000
 TOP_top_random_illegal_s1000 = fdsp_tb_top
 FILES_top_random_illegal_s1000 = dv/tb/fdsp_tb.f

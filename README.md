@@ -176,11 +176,6 @@ cycle there, less than the kernels need.
 Each line is a known failure, a missed or unconfirmed target, or a weakness of the checks, with
 its reason.
 
-- The checkers' assertion `mvc_writable` in `u_s1` and `u_s2` fails at every MVC that writes IFR
-  or an undefined control register, an undefined encoding. The cluster still annuls these
-  packets, and the exception log and every register write match the model. The tests
-  `top_mvc_undefined` and `top_random_illegal_s1000` fail on it and are listed in
-  `dv/known_failures.txt`. About half of all `random_illegal` seeds draw such a packet.
 - The testbench's watchdog bounds the clocks from the last reset release to the done store
   (200,000 unless a test or `+MAX_CYCLES` sets another figure). It does not look for a lack of
   progress, so a hang is failed only when that bound runs out.
