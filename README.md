@@ -181,7 +181,9 @@ its reason.
   progress, so a hang is failed only when that bound runs out.
 - `reset_traffic` with zero-wait memories often finishes before its third reset and then fails.
   It is run only with random waits in `make test`.
-
+- Same-packet accesses of ports A and B that overlap with a store are left out of the random
+  programs, because their outcome is undefined. Random branches always target the packet after
+  their delay slots, so no random program branches backwards or over code.
 - Synthesis misses the clock before repair in one path group, E3_E4_M, at -204.0 ps
   (`make synth`): the binary32 normalization and rounding of the .M units in E4 into the result
   register. The .M unit alone showed +130.8 ps in that stage, so the miss comes with the
