@@ -644,3 +644,38 @@ TESTS += top_irq_return_in_flight
 TOP_top_irq_return_in_flight = fdsp_tb_top
 FILES_top_irq_return_in_flight = dv/tb/fdsp_tb.f
 ARGS_top_irq_return_in_flight = +TEST=irq_return_in_flight
+
+# Release acceptance: state after reset, exception priority, interrupts against pipeline states
+TESTS += top_reset_state_s1 top_reset_state_s2 top_reset_state_zero_wait
+TOP_top_reset_state_s1 = fdsp_tb_top
+FILES_top_reset_state_s1 = dv/tb/fdsp_tb.f
+SEED_top_reset_state_s1 = 1
+ARGS_top_reset_state_s1 = +TEST=reset_state
+TOP_top_reset_state_s2 = fdsp_tb_top
+FILES_top_reset_state_s2 = dv/tb/fdsp_tb.f
+SEED_top_reset_state_s2 = 2
+ARGS_top_reset_state_s2 = +TEST=reset_state
+TOP_top_reset_state_zero_wait = fdsp_tb_top
+FILES_top_reset_state_zero_wait = dv/tb/fdsp_tb.f
+SEED_top_reset_state_zero_wait = 3
+ARGS_top_reset_state_zero_wait = +TEST=reset_state +FETCH_WAIT=zero +DATA_WAIT=zero
+TESTS += top_exc_priority top_exc_priority_zero_wait
+TOP_top_exc_priority = fdsp_tb_top
+FILES_top_exc_priority = dv/tb/fdsp_tb.f
+ARGS_top_exc_priority = +TEST=exc_priority
+TOP_top_exc_priority_zero_wait = fdsp_tb_top
+FILES_top_exc_priority_zero_wait = dv/tb/fdsp_tb.f
+ARGS_top_exc_priority_zero_wait = +TEST=exc_priority +FETCH_WAIT=zero +DATA_WAIT=zero
+TESTS += top_irq_states_s1 top_irq_states_s2 top_irq_states_zero_wait
+TOP_top_irq_states_s1 = fdsp_tb_top
+FILES_top_irq_states_s1 = dv/tb/fdsp_tb.f
+SEED_top_irq_states_s1 = 1
+ARGS_top_irq_states_s1 = +TEST=irq_states
+TOP_top_irq_states_s2 = fdsp_tb_top
+FILES_top_irq_states_s2 = dv/tb/fdsp_tb.f
+SEED_top_irq_states_s2 = 2
+ARGS_top_irq_states_s2 = +TEST=irq_states
+TOP_top_irq_states_zero_wait = fdsp_tb_top
+FILES_top_irq_states_zero_wait = dv/tb/fdsp_tb.f
+SEED_top_irq_states_zero_wait = 3
+ARGS_top_irq_states_zero_wait = +TEST=irq_states +FETCH_WAIT=zero +DATA_WAIT=zero

@@ -253,6 +253,7 @@ package fdsp_tests_pkg;
   `include "fdsp_test_select_fe.svh"
   `include "fdsp_test_cover.svh"
   `include "fdsp_test_closure.svh"
+  `include "fdsp_test_accept.svh"
 
   // Select an interrupt test by name
   function automatic fdsp_test create_irq_test(string name, int unsigned seed);
@@ -468,6 +469,7 @@ package fdsp_tests_pkg;
     endcase
     if (test == null) test = create_fe_flag_test(name, seed);
     if (test == null) test = create_closure_test(name, seed);
+    if (test == null) test = create_accept_test(name, seed);
     return test;
   endfunction
 

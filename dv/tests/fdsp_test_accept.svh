@@ -1,0 +1,378 @@
+// Release acceptance tests
+
+// Register files and control registers after resets in mid-traffic. Each run first
+// stores every register pair and every control register, then counts itself, changes
+// every register and control register and spins in a one-packet loop with five
+// branches, loads, stores and multiplies in flight until the next reset.
+class reset_state_test extends fdsp_test;
+  localparam bit [31:0] COUNT_ADDR = 32'h0000_2F00;
+  localparam bit [31:0] CONTROL_DUMP_ADDR = 32'h0000_3000;
+  localparam bit [31:0] LOAD_ADDR = 32'h0000_4000;
+  localparam bit [31:0] STORE_ADDR = 32'h0000_8000;
+  localparam bit [31:0] DUMP_A_ADDR = 32'hFFFF_FF80;
+  localparam bit [31:0] DUMP_B_ADDR = 32'h0000_0000;
+  localparam bit [31:0] MOVED_VTB = 32'h0000_4000;
+  localparam int RESETS = 4;
+
+  int controls[$] = '{
+      CTL_CSR,
+      CTL_IER,
+      CTL_IFR,
+      CTL_ISR,
+      CTL_ICR,
+      CTL_VTB,
+      CTL_IRP,
+      CTL_NRP,
+      CTL_EFR,
+      CTL_LMR,
+      CTL_AMR,
+      CTL_FPCR,
+      CTL_IRQS,
+      CTL_IRQT0,
+      CTL_IRQT0 + 1,
+      CTL_IRQT0 + 2,
+      CTL_IRQT0 + 3,
+      CTL_IRQT0 + 4,
+      CTL_NRQS,
+      CTL_NRQT0,
+      CTL_NRQT0 + 1,
+      CTL_NRQT0 + 2,
+      CTL_NRQT0 + 3,
+      CTL_NRQT0 + 4
+  };
+
+  function new(string test_name, int unsigned test_seed);
+    super.new(test_name, test_seed);
+    for (int index = 0; index < RESETS; index++) reset_cycles.push_back(rng.range(700, 1600));
+  endfunction
+
+  // Write a control register through B25
+  function void write_control(int control, bit [31:0] value);
+    constant(U_S2, 25, value);
+    void'(prog.pkt(mvc_to(U_S2, control, 25)));
+  endfunction
+
+  virtual function void build();
+    // Fill the dump areas so that the last run's zeros are seen
+    for (int pair = 0; pair < 16; pair++) begin
+      data.write64(DUMP_A_ADDR + 8 * pair, rng.next64() | 64'h1);
+      data.write64(DUMP_B_ADDR + 8 * pair, rng.next64() | 64'h1);
+    end
+    foreach (controls[index]) data.write32(CONTROL_DUMP_ADDR + 4 * index, rng.next() | 32'h1);
+    for (int index = 0; index < 256; index++) data.write32(LOAD_ADDR + 4 * index, rng.next());
+    data.write32(COUNT_ADDR, 32'h0);
+
+    // Reset vector, both exception vectors and the failing handler
+    prog.org(32'h0);
+    prog.add_b(U_S1, "main");
+    void'(prog.endp());
+    void'(prog.pkt(nop(5)));
+    for (int copy = 0; copy < 2; copy++) begin
+      prog.org(copy == 0 ? 32'h40 : MOVED_VTB + 32'h40);
+      prog.add_b(U_S1, "exception");
+      void'(prog.endp());
+      void'(prog.pkt(nop(5)));
+    end
+    prog.org(HANDLER_ADDR);
+    prog.label("exception");
+    failing_handler();
+    prog.org(MAIN_ADDR);
+    prog.label("main");
+
+    // Store every register pair before any packet writes one, based on A0 and B0
+    for (int pair = 0; pair < 16; pair++) begin
+      void'(prog.pkt(st(LS_DW, AM_CST, U_D1, pair - 16, 0, 2 * pair),
+                     st(LS_DW, AM_CST, U_D2, pair, 0, 2 * pair)));
+      expect_memory($sformatf("A%0d:A%0d after reset", 2 * pair + 1, 2 * pair),
+                    DUMP_A_ADDR + 8 * pair, 64'h0);
+      expect_memory($sformatf("B%0d:B%0d after reset", 2 * pair + 1, 2 * pair),
+                    DUMP_B_ADDR + 8 * pair, 64'h0);
+    end
+
+    // Store every control register
+    constant(U_S1, 31, CONTROL_DUMP_ADDR);
+    void'(prog.pkt(mvc_from(U_S1, controls[0], 2)));
+    foreach (controls[index]) begin
+      if (index + 1 < controls.size())
+        void'(prog.pkt(st(LS_W, AM_CST_POST, U_D1, 1, 31, 2), mvc_from(U_S1, controls[index+1], 2)));
+      else void'(prog.pkt(st(LS_W, AM_CST_POST, U_D1, 1, 31, 2)));
+      expect_word($sformatf("control register %0d after reset", controls[index]),
+                  CONTROL_DUMP_ADDR + 4 * index, 32'h0);
+    end
+
+    // Count the run and finish after the last reset
+    constant(U_S1, 30, COUNT_ADDR);
+    void'(prog.pkt(ld(LS_W, AM_CST, U_D1, 0, 30, 3)));
+    void'(prog.pkt(nop(4)));
+    void'(prog.pkt(rk(OPC_ADDK, U_L1, 1, 3, 3)));
+    void'(prog.pkt(st(LS_W, AM_CST, U_D1, 0, 30, 3), rk(OPC_CMPGTK, U_L1, RESETS, 3, 1)));
+    prog.add_b(U_S1, "finish", C_A1);
+    void'(prog.endp());
+    void'(prog.pkt(nop(5)));
+    expect_word("runs", COUNT_ADDR, RESETS + 1);
+
+    // Change every control register that software can write, interrupts held off by GIE
+    write_control(CTL_IER, 32'h0000_FFF0);
+    write_control(CTL_ISR, 32'h0000_FFF0);
+    write_control(CTL_CSR, 32'h6);
+    write_control(CTL_VTB, MOVED_VTB);
+    write_control(CTL_IRP, rng.next() | 32'h2);
+    write_control(CTL_NRP, rng.next() | 32'h2);
+    write_control(CTL_EFR, 32'h8000_001F);
+    write_control(CTL_LMR, 32'h3);
+    write_control(CTL_AMR, rng.next() & 32'h03FF_FFFF | 32'h1);
+    write_control(CTL_FPCR, 32'hF3);
+    write_control(CTL_IRQS, rng.next() & 32'h7FFF | 32'h1);
+    write_control(CTL_NRQS, rng.next() & 32'h7FFF | 32'h1);
+    for (int entry = 0; entry < 5; entry++) begin
+      write_control(CTL_IRQT0 + entry, rng.next() | 32'h2);
+      write_control(CTL_NRQT0 + entry, rng.next() | 32'h2);
+    end
+
+    // Load every register pair, the base pairs last
+    constant_pair(20, LOAD_ADDR, 20, LOAD_ADDR + 32'h200);
+    for (int pair = 0; pair < 16; pair++)
+    if (pair != 10)
+      void'(prog.pkt(ld(LS_DW, AM_CST_POST, U_D1, 1, 20, 2 * pair),
+                     ld(LS_DW, AM_CST_POST, U_D2, 1, 20, 2 * pair)));
+    void'(prog.pkt(ld(LS_DW, AM_CST, U_D1, 0, 20, 20), ld(LS_DW, AM_CST, U_D2, 0, 20, 20)));
+    void'(prog.pkt(nop(5)));
+
+    // Spin with a branch issued in every packet
+    constant_pair(20, LOAD_ADDR, 20, STORE_ADDR);
+    for (int slot = 0; slot < 5; slot++) begin
+      prog.add_b(U_S1, "spin");
+      prog.add(rk(OPC_ADDK, U_L1, 1, 11, 11));
+      void'(prog.endp());
+    end
+    prog.label("spin");
+    prog.add_b(U_S1, "spin");
+    prog.add(ld(LS_W, AM_CST_POST, U_D1, 1, 20, 10));
+    prog.add(st(LS_W, AM_CST_POST, U_D2, 1, 20, 11));
+    prog.add(mpy4(U_M1, 4, 6, 12));
+    prog.add(mpy4(U_M2, 4, 6, 12));
+    prog.add(rk(OPC_ADDK, U_L1, 1, 11, 11));
+    prog.add(rr(OPC_XOR, U_L2, 10, 11, 11));
+    void'(prog.endp());
+
+    prog.label("finish");
+    epilogue();
+  endfunction
+endclass
+
+// Illegal packets with two or more causes. EFR and the log hold only the first cause
+// of the list in the specification's order.
+class exc_priority_test extends fdsp_test;
+  localparam bit [31:0] LOAD_ADDR = 32'h0000_3000;
+  int cause_counts[5];
+
+  function new(string test_name, int unsigned test_seed);
+    super.new(test_name, test_seed);
+    record_exceptions = 1'b1;
+  endfunction
+
+  // A load with x set, which is undefined
+  function word_t undefined_load();
+    return ld(LS_W, AM_CST, U_D1, 1, 20, 8) | word_t'(1 << 12);
+  endfunction
+
+  // Build one packet; the return or a load landing with B11 go ahead of it
+  function void illegal(string what, int cause, word_t words[$], bit after_return = 0,
+                        bit load_in_flight = 0);
+    bit [31:0] addr;
+    if (after_return) begin
+      constant(U_S1, 5, prog.here() + 32'd40);
+      void'(prog.pkt(mvc_to(U_S1, CTL_IRP, 5)));
+      void'(prog.pkt(birp(U_S2)));
+      void'(prog.pkt(nop(1)));
+    end
+    if (load_in_flight) begin
+      void'(prog.pkt(ld(LS_W, AM_CST, U_D2, 0, 20, 11)));
+      void'(prog.pkt(nop(3)));
+    end
+    foreach (words[index]) prog.add(words[index]);
+    addr = prog.endp();
+    expect_exception(addr, 4 * words.size(), cause);
+    cause_counts[cause]++;
+    $display("[%s] %s at %h, expected EFR bit %0d", name, what, addr, cause);
+    void'(prog.pkt(nop(5)));
+  endfunction
+
+  virtual function void build();
+    word_t add_l2 = rr(OPC_ADD, U_L2, 3, 4, 9);
+    word_t sub_l2 = rr(OPC_SUB, U_L2, 3, 4, 10);
+    word_t cross_l1 = rr(OPC_ADD, U_L1, 3, 4, 9, 1'b1);
+    word_t cross_s1 = rr(OPC_SUB, U_S1, 3, 5, 10, 1'b1);
+    word_t cross_m1 = mpy4(U_M1, 4, 6, 12, 1'b1);
+    word_t undefined_mvc = mvc_from(U_S2, 12, 11);
+    for (int index = 0; index < 64; index++) data.write32(LOAD_ADDR + 4 * index, rng.next());
+    prologue();
+    constant_pair(20, LOAD_ADDR, 20, LOAD_ADDR + 32'h80);
+    for (int register_number = 3; register_number <= 7; register_number++)
+    constant_pair(register_number, rng.next(), register_number, rng.next());
+
+    // Pairs of causes
+    illegal("undefined and unit conflict", CAUSE_UNDEFINED, '{undefined_load(), add_l2, sub_l2});
+    illegal("undefined and cross path", CAUSE_UNDEFINED, '{undefined_mvc, cross_l1, cross_s1});
+    illegal("undefined and write collision", CAUSE_UNDEFINED,
+            '{undefined_mvc, rr(OPC_ADD, U_L1, 3, 4, 9), rr(OPC_DADD, U_D1, 3, 4, 9)});
+    illegal("undefined and return conflict", CAUSE_UNDEFINED, '{bdisp(U_S1, 0), undefined_mvc},
+            1'b1);
+    illegal("undefined predicate and write collision", CAUSE_UNDEFINED,
+            '{raw(4'hF, 13, 3, 4, 0, OPC_ADD, 0, 0), rr(OPC_ADD, U_S1, 3, 4, 9),
+              rr(OPC_DADD, U_D1, 3, 4, 9)});
+    illegal("unit conflict and cross path", CAUSE_UNIT, '{add_l2, sub_l2, cross_l1, cross_s1});
+    illegal("unit conflict and write collision", CAUSE_UNIT,
+            '{add_l2, sub_l2, rr(OPC_ADD, U_S1, 3, 4, 11), rr(OPC_DADD, U_D1, 3, 4, 11)});
+    illegal("unit conflict and return conflict", CAUSE_UNIT, '{bdisp(U_S1, 0), add_l2, sub_l2},
+            1'b1);
+    illegal("two NOPs and cross path", CAUSE_UNIT, '{nop(1), nop(1), cross_l1, cross_s1});
+    illegal("cross path and write collision", CAUSE_CROSS,
+            '{cross_l1, cross_s1, rr(OPC_ADD, U_L2, 3, 4, 11), rr(OPC_DADD, U_D2, 3, 4, 11)});
+    illegal("cross path and return conflict", CAUSE_CROSS, '{bdisp(U_S2, 0), cross_l1, cross_s1},
+            1'b1);
+    illegal("two branches and return conflict", CAUSE_COLLISION, '{bdisp(U_S1, 0), bdisp(U_S2, 0)},
+            1'b1);
+    illegal("register collision and return conflict", CAUSE_COLLISION,
+            '{bdisp(U_S1, 0), rr(OPC_ADD, U_L2, 3, 4, 11), rr(OPC_DADD, U_D2, 3, 4, 11)}, 1'b1);
+
+    // Collisions with a load in flight
+    illegal("collision in flight and cross path", CAUSE_CROSS,
+            '{rr(OPC_ADD, U_L2, 3, 4, 11), cross_l1, cross_s1}, 1'b0, 1'b1);
+    illegal("collision in flight and unit conflict", CAUSE_UNIT,
+            '{rr(OPC_ADD, U_L2, 3, 4, 11), rr(OPC_SUB, U_L2, 3, 4, 10)}, 1'b0, 1'b1);
+    illegal("collision in flight and undefined", CAUSE_UNDEFINED,
+            '{rr(OPC_ADD, U_L2, 3, 4, 11), mvc_from(U_S2, 12, 10)}, 1'b0, 1'b1);
+
+    // Three to five causes
+    illegal("all five causes", CAUSE_UNDEFINED,
+            '{bdisp(U_S1, 0), bdisp(U_S2, 0), undefined_load(), add_l2, sub_l2, cross_l1, cross_m1},
+            1'b1);
+    illegal("unit, cross, collision and return", CAUSE_UNIT,
+            '{bdisp(U_S1, 0), bdisp(U_S2, 0), add_l2, sub_l2, cross_l1, cross_m1}, 1'b1);
+    illegal("cross, collision and return", CAUSE_CROSS,
+            '{bdisp(U_S1, 0), bdisp(U_S2, 0), cross_l1, cross_m1}, 1'b1);
+    $display("[%s] packets by first cause: undefined %0d, unit %0d, cross %0d, collision %0d",
+             name, cause_counts[0], cause_counts[1], cause_counts[2], cause_counts[3]);
+    epilogue();
+  endfunction
+
+  virtual function int check(fdsp_image final_data);
+    return check_exception_log(final_data);
+  endfunction
+endclass
+
+// INT4 and NMI edges at each clock over the states the pipeline can be in: a
+// multi-cycle NOP, the second transfer of a split load or store, a load in E5 whose
+// data is late, l1d_stall, a request without a grant and DP starved after a branch
+class irq_states_test extends fdsp_irq_test;
+  localparam bit [31:0] LOAD_ADDR = 32'h0000_3000;
+  localparam bit [31:0] STORE_ADDR = 32'h0000_4000;
+  localparam int DELAYS = 8;
+  localparam int TAIL = 10;
+  localparam bit [31:0] STALL_BURST = 32'h0000_0601;
+  localparam bit [31:0] GRANT_HOLD = 32'h0006_0001;
+
+  typedef enum int {
+    STATE_NOP,
+    STATE_SPLIT_LOAD,
+    STATE_SPLIT_STORE,
+    STATE_SLOW_LOAD,
+    STATE_STALL,
+    STATE_HOLD,
+    STATE_STARVE,
+    STATE_COUNT
+  } state_e;
+
+  function new(string test_name, int unsigned test_seed);
+    super.new(test_name, test_seed);
+    start_ier = 32'h10;
+    min_interrupts = STATE_COUNT * DELAYS;
+  endfunction
+
+  function void state_block(state_e state, int round);
+    case (state)
+      STATE_NOP: begin
+        void'(prog.pkt(rk(OPC_ADDK, U_L1, 1, 10, 10)));
+        void'(prog.pkt(nop(8)));
+      end
+      STATE_SPLIT_LOAD: begin
+        void'(prog.pkt(ld(LS_NW, AM_CST, U_D1, 0, 21, 12)));
+        void'(prog.pkt(ld(LS_NDW, AM_CST, U_D1, 1, 21, 14)));
+      end
+      STATE_SPLIT_STORE: begin
+        void'(prog.pkt(st(LS_NW, AM_CST, U_D2, 0, 21, 11)));
+        void'(prog.pkt(st(LS_NDW, AM_CST, U_D2, 1, 21, 12)));
+      end
+      STATE_SLOW_LOAD: begin
+        void'(prog.pkt(ld(LS_W, AM_CST, U_D1, 0, 22, 13)));
+        void'(prog.pkt(ld(LS_W, AM_CST, U_D1, 1, 22, 15)));
+      end
+      STATE_STALL: begin
+        void'(prog.pkt(st(LS_W, AM_CST, U_D2, 0, 22, 23)));
+        void'(prog.pkt(ld(LS_W, AM_CST, U_D1, 2, 20, 12)));
+      end
+      STATE_HOLD: begin
+        void'(prog.pkt(st(LS_W, AM_CST, U_D2, 0, 22, 24)));
+        for (int index = 0; index < 3; index++)
+        void'(prog.pkt(ld(LS_W, AM_CST, U_D1, index, 20, 12), st(LS_W, AM_CST_POST, U_D2, 1, 20, 11)));
+      end
+      default: begin
+        prog.add_b(U_S1, $sformatf("far_%0d", round));
+        void'(prog.endp());
+        void'(prog.pkt(nop(5)));
+        void'(prog.pkt(mvk(U_S1, 16'hBAD, 18)));
+        prog.align_fp();
+        for (int pad = 0; pad < 24; pad++) void'(prog.pkt(nop(1)));
+        prog.label($sformatf("far_%0d", round));
+      end
+    endcase
+  endfunction
+
+  virtual function void build();
+    bit [31:0] anchor;
+    int round = 0;
+    for (int index = 0; index < 256; index++) data.write32(LOAD_ADDR + 4 * index, rng.next());
+    irq_prologue();
+    constant_pair(20, LOAD_ADDR, 20, STORE_ADDR);
+    constant_pair(21, LOAD_ADDR + 32'h106, 21, STORE_ADDR + 32'h806);
+    constant_pair(22, SLOW_ADDR, 22, BURST_ADDR);
+    constant_pair(10, 32'h0, 23, STALL_BURST);
+    constant_pair(11, rng.next(), 24, GRANT_HOLD);
+    constant_pair(12, rng.next(), 11, rng.next());
+    constant(U_S2, 13, rng.next());
+
+    // One round per state and edge delay, NMI on odd delays
+    for (int state = 0; state < STATE_COUNT; state++) begin
+      for (int delay = 1; delay <= DELAYS; delay++) begin
+        anchor = prog.pkt(nop(1));
+        edge_at(anchor, delay, delay % 2 ? 13'h1000 : 13'h1);
+        state_block(state_e'(state), round);
+        for (int index = 0; index < TAIL; index++) void'(prog.pkt(rk(OPC_ADDK, U_L2, 1, 10, 10)));
+        round++;
+      end
+    end
+    irq_epilogue();
+  endfunction
+endclass
+
+// Select an acceptance test by name
+function automatic fdsp_test create_accept_test(string name, int unsigned seed);
+  fdsp_test test;
+  case (name)
+    "reset_state": begin
+      reset_state_test created = new(name, seed);
+      test = created;
+    end
+    "exc_priority": begin
+      exc_priority_test created = new(name, seed);
+      test = created;
+    end
+    "irq_states": begin
+      irq_states_test created = new(name, seed);
+      test = created;
+    end
+    default: test = null;
+  endcase
+  return test;
+endfunction
