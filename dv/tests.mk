@@ -679,3 +679,25 @@ TOP_top_irq_states_zero_wait = fdsp_tb_top
 FILES_top_irq_states_zero_wait = dv/tb/fdsp_tb.f
 SEED_top_irq_states_zero_wait = 3
 ARGS_top_irq_states_zero_wait = +TEST=irq_states +FETCH_WAIT=zero +DATA_WAIT=zero
+TESTS += top_undefined_kinds top_undefined_kinds_zero_wait
+TOP_top_undefined_kinds = fdsp_tb_top
+FILES_top_undefined_kinds = dv/tb/fdsp_tb.f
+ARGS_top_undefined_kinds = +TEST=undefined_kinds
+TOP_top_undefined_kinds_zero_wait = fdsp_tb_top
+FILES_top_undefined_kinds_zero_wait = dv/tb/fdsp_tb.f
+ARGS_top_undefined_kinds_zero_wait = +TEST=undefined_kinds +FETCH_WAIT=zero +DATA_WAIT=zero
+TESTS += top_control_fields
+TOP_top_control_fields = fdsp_tb_top
+FILES_top_control_fields = dv/tb/fdsp_tb.f
+ARGS_top_control_fields = +TEST=control_fields
+TESTS += top_irq_priority_all top_irq_priority_all_zero_wait
+TOP_top_irq_priority_all = fdsp_tb_top
+FILES_top_irq_priority_all = dv/tb/fdsp_tb.f
+ARGS_top_irq_priority_all = +TEST=irq_priority_all
+TOP_top_irq_priority_all_zero_wait = fdsp_tb_top
+FILES_top_irq_priority_all_zero_wait = dv/tb/fdsp_tb.f
+ARGS_top_irq_priority_all_zero_wait = +TEST=irq_priority_all +FETCH_WAIT=zero +DATA_WAIT=zero
+TESTS += top_undefined_mvc_to
+TOP_top_undefined_mvc_to = fdsp_tb_top
+FILES_top_undefined_mvc_to = dv/tb/fdsp_tb.f
+ARGS_top_undefined_mvc_to = +TEST=undefined_mvc_to

@@ -356,6 +356,293 @@ class irq_states_test extends fdsp_irq_test;
   endfunction
 endclass
 
+// Every kind of undefined encoding the specification names, each in a packet of its own,
+// in 32-bit words and in compact halves
+class undefined_kinds_test extends fdsp_test;
+  localparam bit [31:0] LOAD_ADDR = 32'h0000_3000;
+  localparam bit [31:0] COUNT_ADDR = 32'h0000_3800;
+  int kinds = 0;
+  int word_kinds = 0;
+  int half_kinds = 0;
+
+  // MVC to IFR or to an undefined number runs apart from the other kinds
+  bit mvc_to_only;
+
+  function new(string test_name, int unsigned test_seed, bit mvc_to_kinds);
+    super.new(test_name, test_seed);
+    record_exceptions = 1'b1;
+    mvc_to_only = mvc_to_kinds;
+  endfunction
+
+  // One 32-bit instruction as a packet of its own
+  function void word_kind(string what, word_t w);
+    bit [31:0] addr;
+    if (prog.here() % 32 == 28) void'(prog.pkt(nop(1)));
+    addr = prog.pkt(w);
+    expect_exception(addr, 4, CAUSE_UNDEFINED);
+    kinds++;
+    word_kinds++;
+    $display("[%s] %s at %h: %h", name, what, addr, w);
+    void'(prog.pkt(rk(OPC_ADDK, U_L2, 1, 10, 10)));
+  endfunction
+
+  // A compact half as a packet of its own; the other half is a legal ADDK
+  function void half_kind(string what, half_t h, bit high);
+    bit [31:0] base;
+    prog.align_fp();
+    prog.fp_begin();
+    if (high) base = prog.fp_pair(c_addk(SIDE_B, 1'b0, 10, 1), 1'b0, h, 1'b0) + 2;
+    else base = prog.fp_pair(h, 1'b0, c_addk(SIDE_B, 1'b0, 10, 1), 1'b0);
+    void'(prog.fp_word(rk(OPC_ADDK, U_L1, 1, 10, 10)));
+    prog.fp_end();
+    expect_exception(base, 2, CAUSE_UNDEFINED);
+    kinds++;
+    half_kinds++;
+    $display("[%s] %s at %h: %h", name, what, base, h);
+  endfunction
+
+  virtual function void build();
+    bit [31:0] base;
+    for (int index = 0; index < 64; index++) data.write32(LOAD_ADDR + 4 * index, rng.next());
+    prologue();
+    constant_pair(20, LOAD_ADDR, 20, LOAD_ADDR + 32'h80);
+    for (int register_number = 3; register_number <= 9; register_number++)
+    constant_pair(register_number, rng.next(), register_number, rng.next());
+    constant_pair(10, 32'h0, 10, 32'h0);
+    if (mvc_to_only) begin
+      word_kind("MVC to IFR", mvc_to(U_S1, CTL_IFR, 3));
+      word_kind("MVC to control register 15", mvc_to(U_S1, 15, 3));
+      word_kind("MVC to control register 31", mvc_to(U_S2, 31, 3));
+      word_kind("MVC to control register 23", mvc_to(U_S2, 23, 3));
+      finish_count();
+      return;
+    end
+
+    // Predicates
+    word_kind("creg 0 with z 1", raw(4'h1, 11, 3, 4, 0, OPC_ADD, 0, 0));
+    word_kind("creg 7", raw(4'hF, 11, 3, 4, 0, OPC_ADD, 1, 1));
+    word_kind("creg 7 with z 0", raw(4'hE, 11, 3, 4, 0, OPC_ADD, 0, 1));
+
+    // Opcodes and formats
+    word_kind(".L opcode not listed", rr('h0C, U_L1, 3, 4, 11));
+    word_kind(".L opcode with bits 2:0 of 5", rr('h0D, U_L1, 3, 4, 11));
+    word_kind(".S opcode not listed", rr('hF8, U_S2, 3, 4, 11));
+    word_kind("lane width code 3", lane(OPC_ADDV, 8, U_L1, 2, 4, 12) + word_t'(3 << 4));
+    word_kind(".M opcode not listed", rr('h03, U_M1, 4, 4, 12));
+    word_kind(".D arithmetic opcode not listed", rr('h05, U_D1, 3, 4, 11));
+    word_kind("store of an unsigned byte", st(LS_BU, AM_CST, U_D2, 1, 20, 11));
+    word_kind("store of an unsigned halfword", st(LS_HU, AM_CST, U_D1, 1, 20, 11));
+    word_kind("addressing mode 3", ld(LS_W, 3, U_D1, 1, 20, 11));
+    word_kind("addressing mode 7", ld(LS_W, 7, U_D2, 1, 20, 11));
+
+    // Register alignment
+    word_kind("odd pair destination", lane(OPC_SUBV, 16, U_S2, 2, 4, 9));
+    word_kind("odd pair source", lane(OPC_ADDV, 8, U_L1, 2, 5, 12));
+    word_kind("quad destination not a multiple of 4", mpy4(U_M1, 4, 6, 14));
+    word_kind("quad source not a multiple of 4", mpyr8(U_M2, 4, 6, 12));
+    word_kind("odd doubleword store data", st(LS_DW, AM_CST, U_D1, 0, 20, 9));
+    word_kind("odd doubleword load destination", ld(LS_DW, AM_CST, U_D2, 0, 20, 11));
+
+    // Cross path where it is not allowed
+    word_kind("x on a load", ld(LS_W, AM_CST, U_D1, 1, 20, 11) | word_t'(1 << 12));
+    word_kind("x on .D arithmetic", rr(OPC_DADD, U_D1, 3, 4, 11, 1'b1));
+    word_kind("x on MVC from", rr(OPC_MVCFROM, U_S1, 0, CTL_CSR, 11, 1'b1));
+    word_kind("x on a quad .M source", mpyr8(U_M1, 4, 8, 12, 1'b1));
+
+    // Fields that must be 0
+    word_kind("NOP 0", nop(0));
+    word_kind("NOP 9", nop(9));
+    word_kind("NOP with a destination", nop(1) | word_t'(1 << 23));
+    word_kind("NOP on side B", nop(1) | word_t'(2));
+    word_kind("MVD with src1", rr(OPC_MVD, U_L1, 1, 4, 12));
+    word_kind("UNPKLU with src1", rr(OPC_UNPKLU, U_S1, 1, 4, 12));
+    word_kind("INTSP with src1", rr(OPC_INTSP, U_L2, 1, 3, 11));
+    word_kind("register branch with dst", rr(OPC_BREG, U_S1, 0, 3, 1));
+    word_kind("register branch with src1", rr(OPC_BREG, U_S2, 1, 3, 0));
+    word_kind("B IRP with src2", rr(OPC_BIRP, U_S1, 0, 1, 0));
+    word_kind("MVC to with src1", rr(OPC_MVCTO, U_S1, 1, 3, CTL_LMR));
+    word_kind("DMV with src1", rr(OPC_DMV, U_D2, 3, 4, 11));
+
+    // Control register numbers
+    word_kind("MVC from control register 12", mvc_from(U_S2, 12, 11));
+    word_kind("MVC from control register 22", mvc_from(U_S1, 22, 11));
+
+    // Compact forms
+    half_kind("compact form 14", c_raw(14, 0), 1'b0);
+    half_kind("compact form 15", c_raw(15, 12'hFFF), 1'b1);
+    half_kind("compact NOP with bits 11:3 set", c_nop(1) | half_t'(1 << 7), 1'b0);
+    half_kind("compact LDDW with an odd ra", c_lddw(SIDE_A, 3, 0, 0), 1'b1);
+    half_kind("compact STDW with an odd ra", c_stdw(SIDE_B, 5, 0, 0), 1'b0);
+
+    // A header with reserved bits set makes both compact halves undefined and leaves
+    // the 32-bit words alone
+    prog.align_fp();
+    prog.fp_begin(0, 0, 0, 1);
+    base = prog.fp_pair(c_addk(SIDE_A, 1'b0, 10, 1), 1'b0, c_addk(SIDE_B, 1'b0, 10, 1), 1'b0);
+    void'(prog.fp_word(rk(OPC_ADDK, U_L1, 1, 10, 10)));
+    prog.fp_end();
+    expect_exception(base, 2, CAUSE_UNDEFINED);
+    expect_exception(base + 2, 2, CAUSE_UNDEFINED);
+    kinds += 2;
+
+    finish_count();
+  endfunction
+
+  // Check that every legal neighbour ran once
+  function void finish_count();
+    void'(prog.pkt(nop(1)));
+    constant_pair(21, COUNT_ADDR, 21, COUNT_ADDR);
+    void'(prog.pkt(st(LS_W, AM_CST, U_D1, 0, 21, 10), st(LS_W, AM_CST, U_D2, 1, 21, 10)));
+    expect_word("legal neighbours on side A", COUNT_ADDR, 32'(half_kinds + (mvc_to_only ? 0 : 1)));
+    expect_word("legal neighbours on side B", COUNT_ADDR + 4, 32'(word_kinds + half_kinds));
+    $display("[%s] %0d undefined packets", name, kinds);
+    epilogue();
+  endfunction
+
+  virtual function int check(fdsp_image final_data);
+    return check_exception_log(final_data);
+  endfunction
+endclass
+
+// Every control register written with all ones, zero and a random value, and read back
+// through the masks of the control register table. ISR and ICR are checked through IFR.
+class control_fields_test extends fdsp_test;
+  localparam bit [31:0] DUMP_ADDR = 32'h0000_3000;
+  int reads = 0;
+
+  function new(string test_name, int unsigned test_seed);
+    super.new(test_name, test_seed);
+  endfunction
+
+  function void write_control(int control, bit [31:0] value);
+    constant(U_S2, 25, value);
+    void'(prog.pkt(mvc_to(U_S2, control, 25)));
+  endfunction
+
+  function void read_control(int control, bit [31:0] expected);
+    void'(prog.pkt(mvc_from(U_S1, control, 2)));
+    void'(prog.pkt(st(LS_W, AM_CST_POST, U_D1, 1, 21, 2)));
+    expect_word($sformatf("control register %0d read %0d", control, reads), DUMP_ADDR + 4 * reads,
+                expected);
+    reads++;
+  endfunction
+
+  function void fields(int control, bit [31:0] mask, bit [31:0] restore);
+    bit [31:0] value = rng.next();
+    write_control(control, 32'hFFFF_FFFF);
+    read_control(control, mask);
+    write_control(control, 32'h0);
+    read_control(control, 32'h0);
+    write_control(control, value);
+    read_control(control, value & mask);
+    write_control(control, restore);
+  endfunction
+
+  virtual function void build();
+    prologue();
+    constant(U_S1, 21, DUMP_ADDR);
+
+    // IER first, so that CSR with GIE set meets no enabled flag
+    fields(CTL_IER, 32'h0000_FFF0, 32'h0);
+    fields(CTL_CSR, 32'h0000_0007, 32'h4);
+    fields(CTL_VTB, 32'hFFFF_FE00, 32'h0);
+    fields(CTL_IRP, 32'hFFFF_FFFE, 32'h0);
+    fields(CTL_NRP, 32'hFFFF_FFFE, 32'h0);
+    fields(CTL_EFR, 32'hC000_001F, 32'h0);
+    fields(CTL_LMR, 32'h0000_0003, 32'h0);
+    fields(CTL_AMR, 32'h03FF_FFFF, 32'h0);
+    fields(CTL_FPCR, 32'h0000_00F3, 32'h0);
+    fields(CTL_IRQS, 32'h0000_7FFF, 32'h0);
+    fields(CTL_NRQS, 32'h0000_7FFF, 32'h0);
+    for (int entry = 0; entry < 5; entry++) begin
+      fields(CTL_IRQT0 + entry, 32'hFFFF_FFFE, 32'h0);
+      fields(CTL_NRQT0 + entry, 32'hFFFF_FFFE, 32'h0);
+    end
+
+    // ISR and ICR read as 0 and act on IFR bits 15:4
+    write_control(CTL_ISR, 32'hFFFF_FFFF);
+    read_control(CTL_ISR, 32'h0);
+    read_control(CTL_IFR, 32'h0000_FFF0);
+    write_control(CTL_ICR, 32'h0000_5550);
+    read_control(CTL_ICR, 32'h0);
+    read_control(CTL_IFR, 32'h0000_AAA0);
+    write_control(CTL_ICR, 32'hFFFF_FFFF);
+    read_control(CTL_IFR, 32'h0);
+    $display("[%s] %0d control register reads", name, reads);
+    epilogue();
+  endfunction
+endclass
+
+// All twelve lines and NMI in one clock, taken in priority order at one packet, then
+// the maskable lines with half of them disabled until an MVC to IER enables the rest
+class irq_priority_all_test extends fdsp_irq_test;
+  int expected_vectors[$];
+  int groups[$];
+
+  function new(string test_name, int unsigned test_seed);
+    super.new(test_name, test_seed);
+    start_ier = 32'hFFF0;
+    min_interrupts = 25;
+  endfunction
+
+  virtual function void build();
+    bit [31:0] anchor;
+    irq_prologue();
+    void'(prog.pkt(rr(OPC_SUB, U_L1, 10, 10, 10)));
+
+    // Every line at once
+    anchor = prog.pkt(nop(1));
+    edge_at(anchor, 1, 13'h1FFF);
+    for (int index = 0; index < 12; index++) void'(prog.pkt(rk(OPC_ADDK, U_L1, 1, 10, 10)));
+    expected_vectors.push_back(1);
+    for (int vector = 4; vector <= 15; vector++) expected_vectors.push_back(vector);
+    groups.push_back(13);
+
+    // Odd lines disabled, then enabled
+    set_ctl(CTL_IER, 32'h0000_5550);
+    anchor = prog.pkt(nop(1));
+    edge_at(anchor, 1, 13'h0FFF);
+    for (int index = 0; index < 12; index++) void'(prog.pkt(rk(OPC_ADDK, U_L1, 1, 10, 10)));
+    for (int vector = 4; vector <= 14; vector += 2) expected_vectors.push_back(vector);
+    groups.push_back(6);
+    ctl_result(CTL_IFR, "flags of the disabled lines", 32'h0000_AAA0);
+    set_ctl(CTL_IER, 32'h0000_FFF0);
+    for (int index = 0; index < 12; index++) void'(prog.pkt(rk(OPC_ADDK, U_L1, 1, 10, 10)));
+    for (int vector = 5; vector <= 15; vector += 2) expected_vectors.push_back(vector);
+    groups.push_back(6);
+    ctl_result(CTL_IFR, "flags after all were taken", 32'h0);
+    result(10, "main packets", 32'd36);
+    irq_epilogue();
+  endfunction
+
+  // Vectors in priority order, and one return address in each group
+  virtual function int check(fdsp_image final_data);
+    int errors = check_irq_log(final_data);
+    int index = 0;
+    bit [31:0] first;
+    foreach (expected_vectors[entry]) begin
+      if (final_data.read32(IRQ_LOG_ADDR + 8 * entry) != expected_vectors[entry]) begin
+        $error("%s: log entry %0d holds vector %0d, expected %0d", name, entry,
+               final_data.read32(IRQ_LOG_ADDR + 8 * entry), expected_vectors[entry]);
+        errors++;
+      end
+    end
+    foreach (groups[group]) begin
+      first = final_data.read32(IRQ_LOG_ADDR + 8 * index + 4);
+      for (int entry = index; entry < index + groups[group]; entry++) begin
+        if (final_data.read32(IRQ_LOG_ADDR + 8 * entry + 4) != first) begin
+          $error("%s: log entry %0d returns to %h, the group's first to %h", name, entry,
+                 final_data.read32(IRQ_LOG_ADDR + 8 * entry + 4), first);
+          errors++;
+        end
+      end
+      index += groups[group];
+    end
+    $display("[%s] %0d vectors compared with the priority order", name, expected_vectors.size());
+    return errors;
+  endfunction
+endclass
+
 // Select an acceptance test by name
 function automatic fdsp_test create_accept_test(string name, int unsigned seed);
   fdsp_test test;
@@ -370,6 +657,18 @@ function automatic fdsp_test create_accept_test(string name, int unsigned seed);
     end
     "irq_states": begin
       irq_states_test created = new(name, seed);
+      test = created;
+    end
+    "undefined_kinds", "undefined_mvc_to": begin
+      undefined_kinds_test created = new(name, seed, name == "undefined_mvc_to");
+      test = created;
+    end
+    "control_fields": begin
+      control_fields_test created = new(name, seed);
+      test = created;
+    end
+    "irq_priority_all": begin
+      irq_priority_all_test created = new(name, seed);
       test = created;
     end
     default: test = null;
