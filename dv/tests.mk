@@ -701,3 +701,7 @@ TESTS += top_undefined_mvc_to
 TOP_top_undefined_mvc_to = fdsp_tb_top
 FILES_top_undefined_mvc_to = dv/tb/fdsp_tb.f
 ARGS_top_undefined_mvc_to = +TEST=undefined_mvc_to
+TESTS += top_predicate_annul
+TOP_top_predicate_annul = fdsp_tb_top
+FILES_top_predicate_annul = dv/tb/fdsp_tb.f
+ARGS_top_predicate_annul = +TEST=predicate_annul

@@ -643,6 +643,119 @@ class irq_priority_all_test extends fdsp_irq_test;
   endfunction
 endclass
 
+// A false predicate annuls a write, a store, a load, a branch, a saturating lane add and
+// a binary32 overflow with their flags, for each predicate register and z. The same
+// packets with a true predicate take effect. Compact branches take bcreg and bz from
+// the header.
+class predicate_annul_test extends fdsp_test;
+  localparam bit [31:0] STORE_ADDR = 32'h0000_3000;
+  localparam bit [31:0] READ_ADDR = 32'h0000_3400;
+  localparam bit [31:0] LOAD_ADDR = 32'h0000_3800;
+  localparam bit [31:0] UNTOUCHED = 32'h0BAD_0BAD;
+  localparam bit [31:0] MARKER = 32'h0000_600D;
+  localparam bit [31:0] FLAGS_OVERFLOW = 32'hA0;
+
+  bit [31:0] predicate_values[6] = '{32'h0, 32'h5, 32'h0, 32'h7, 32'h0, 32'hFFFF_FFFF};
+
+  function new(string test_name, int unsigned test_seed);
+    super.new(test_name, test_seed);
+  endfunction
+
+  function bit holds(int creg, bit z);
+    return z ? predicate_values[creg-1] == 0 : predicate_values[creg-1] != 0;
+  endfunction
+
+  virtual function void build();
+    int trues = 0;
+    int falses = 0;
+    int compact_falses = 0;
+    int reads = 0;
+    for (int index = 0; index < 64; index++) begin
+      data.write32(STORE_ADDR + 4 * index, UNTOUCHED);
+      data.write32(LOAD_ADDR + 4 * index, rng.next());
+    end
+    prologue();
+
+    // Operands: lanes that saturate, binary32 lanes that overflow
+    constant_pair(20, LOAD_ADDR, 20, STORE_ADDR);
+    constant_pair(21, READ_ADDR, 21, READ_ADDR + 32'h4);
+    constant(U_S2, 11, MARKER);
+    constant_pair(12, 32'h7F7F_FFFF, 12, 32'h7F7F_7F7F);
+    constant_pair(13, 32'h7F7F_FFFF, 13, 32'h7F7F_7F7F);
+    constant_pair(4, rng.next(), 14, 32'h0101_0101);
+    constant_pair(5, rng.next(), 15, 32'h0101_0101);
+    constant_pair(6, rng.next(), 6, rng.next());
+    constant_pair(7, rng.next(), 7, rng.next());
+    constant_pair(10, 32'h0, 10, 32'h0);
+    constant_pair(9, 32'h0, 9, 32'h0);
+    constant_pair(0, predicate_values[0], 0, predicate_values[3]);
+    constant_pair(1, predicate_values[1], 1, predicate_values[4]);
+    constant_pair(2, predicate_values[2], 2, predicate_values[5]);
+    constant(U_S2, 25, 32'h1);
+    void'(prog.pkt(mvc_to(U_S2, CTL_LMR, 25)));
+
+    // 32-bit instructions under each predicate
+    for (int creg = 1; creg <= 6; creg++) begin
+      for (int z = 0; z <= 1; z++) begin
+        int cond = 2 * creg + z;
+        int case_index = 2 * (creg - 1) + z;
+        bit truth = holds(creg, z[0]);
+        void'(prog.pkt(rk(OPC_ADDK, U_L1, 1, 10, 10, 1'b0, cond),
+                       st(LS_W, AM_CST, U_D2, case_index, 20, 11, 1'b0, cond),
+                       lane(OPC_ADDV, 8, U_L2, 12, 14, 16, 1'b0, cond),
+                       fadd2(U_S1, 12, 12, 14, 1'b0, cond),
+                       ld(LS_W, AM_CST, U_D1, case_index, 20, 18, cond),
+                       mpy4(U_M1, 4, 6, 24, 1'b0, cond)));
+        prog.add_b(U_S2, $sformatf("skip_%0d", case_index), cond);
+        void'(prog.endp());
+        void'(prog.pkt(nop(5)));
+        void'(prog.pkt(rk(OPC_ADDK, U_L2, 1, 10, 10)));
+        prog.label($sformatf("skip_%0d", case_index));
+
+        // Read the flags once they have landed, then clear them
+        void'(prog.pkt(nop(2)));
+        void'(prog.pkt(mvc_from(U_S1, CTL_LMR, 8), mvc_from(U_S2, CTL_FPCR, 8)));
+        void'(prog.pkt(st(LS_W, AM_CST_POST, U_D1, 2, 21, 8), st(LS_W, AM_CST_POST, U_D2, 2, 21, 8),
+                       mvc_to(U_S2, CTL_LMR, 25)));
+        void'(prog.pkt(mvc_to(U_S2, CTL_FPCR, 9)));
+        expect_word($sformatf("LMR after predicate %0d", cond), READ_ADDR + 8 * reads,
+                    truth ? 32'h3 : 32'h1);
+        expect_word($sformatf("FPCR after predicate %0d", cond), READ_ADDR + 8 * reads + 4,
+                    truth ? FLAGS_OVERFLOW : 32'h0);
+        expect_word($sformatf("store under predicate %0d", cond), STORE_ADDR + 4 * case_index,
+                    truth ? MARKER : UNTOUCHED);
+        reads++;
+        if (truth) trues++;
+        else falses++;
+      end
+    end
+
+    // Compact branches predicated by the header
+    for (int creg = 1; creg <= 6; creg++) begin
+      for (int z = 0; z <= 1; z++) begin
+        prog.align_fp();
+        prog.fp_begin(0, creg, z[0]);
+        void'(prog.fp_pair(c_b(SIDE_B, 0), 1'b0, c_nop(5), 1'b0, $sformatf("compact_%0d_%0d", creg, z)));
+        void'(prog.fp_word(rk(OPC_ADDK, U_L2, 1, 9, 9)));
+        prog.fp_end();
+        prog.label($sformatf("compact_%0d_%0d", creg, z));
+        if (!holds(creg, z[0])) compact_falses++;
+      end
+    end
+
+    // Counts of the packets that ran
+    void'(prog.pkt(nop(1)));
+    void'(prog.pkt(st(LS_W, AM_CST_POST, U_D1, 2, 21, 10), st(LS_W, AM_CST_POST, U_D2, 2, 21, 10)));
+    void'(prog.pkt(st(LS_W, AM_CST, U_D2, 0, 21, 9)));
+    expect_word("true predicates", READ_ADDR + 8 * reads, 32'(trues));
+    expect_word("branches not taken", READ_ADDR + 8 * reads + 4, 32'(falses));
+    expect_word("compact branches not taken", READ_ADDR + 8 * reads + 12, 32'(compact_falses));
+    $display("[%s] %0d true and %0d false predicates, %0d compact branches not taken", name,
+             trues, falses, compact_falses);
+    epilogue();
+  endfunction
+endclass
+
 // Select an acceptance test by name
 function automatic fdsp_test create_accept_test(string name, int unsigned seed);
   fdsp_test test;
@@ -661,6 +774,10 @@ function automatic fdsp_test create_accept_test(string name, int unsigned seed);
     end
     "undefined_kinds", "undefined_mvc_to": begin
       undefined_kinds_test created = new(name, seed, name == "undefined_mvc_to");
+      test = created;
+    end
+    "predicate_annul": begin
+      predicate_annul_test created = new(name, seed);
       test = created;
     end
     "control_fields": begin
