@@ -705,3 +705,10 @@ TESTS += top_predicate_annul
 TOP_top_predicate_annul = fdsp_tb_top
 FILES_top_predicate_annul = dv/tb/fdsp_tb.f
 ARGS_top_predicate_annul = +TEST=predicate_annul
+TESTS += top_branch_nop top_branch_nop_zero_wait
+TOP_top_branch_nop = fdsp_tb_top
+FILES_top_branch_nop = dv/tb/fdsp_tb.f
+ARGS_top_branch_nop = +TEST=branch_nop
+TOP_top_branch_nop_zero_wait = fdsp_tb_top
+FILES_top_branch_nop_zero_wait = dv/tb/fdsp_tb.f
+ARGS_top_branch_nop_zero_wait = +TEST=branch_nop +FETCH_WAIT=zero +DATA_WAIT=zero

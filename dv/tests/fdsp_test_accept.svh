@@ -756,6 +756,45 @@ class predicate_annul_test extends fdsp_test;
   endfunction
 endclass
 
+// A multi-cycle NOP of 1 to 8 cycles started in each delay slot of a branch. A NOP that
+// reaches past the fifth slot loses its remaining cycles and the target issues in t+6.
+// Sequential packets after a shorter NOP fill the slots left.
+class branch_nop_test extends fdsp_test;
+  localparam bit [31:0] COUNT_ADDR = 32'h0000_3000;
+
+  function new(string test_name, int unsigned test_seed);
+    super.new(test_name, test_seed);
+  endfunction
+
+  virtual function void build();
+    int ahead = 0;
+    int filled = 0;
+    prologue();
+    constant_pair(10, 32'h0, 10, 32'h0);
+    constant_pair(21, COUNT_ADDR, 21, COUNT_ADDR + 32'h4);
+    for (int slot = 1; slot <= 5; slot++) begin
+      for (int cycles = 1; cycles <= 8; cycles++) begin
+        string target = $sformatf("target_%0d_%0d", slot, cycles);
+        prog.add_b(slot % 2 ? U_S1 : U_S2, target);
+        prog.add(rk(OPC_ADDK, U_L1, 1, 10, 10));
+        void'(prog.endp());
+        for (int index = 1; index < slot; index++) void'(prog.pkt(rk(OPC_ADDK, U_L1, 1, 10, 10)));
+        void'(prog.pkt(nop(cycles)));
+        for (int index = slot + cycles; index <= 5; index++) void'(prog.pkt(rk(OPC_ADDK, U_L2, 1, 10, 10)));
+        void'(prog.pkt(mvk(U_S1, 16'hBAD, 19)));
+        if (rng.chance(50)) prog.align_fp();
+        prog.label(target);
+        ahead += slot;
+        if (slot + cycles <= 5) filled += 6 - slot - cycles;
+      end
+    end
+    void'(prog.pkt(st(LS_W, AM_CST, U_D1, 0, 21, 10), st(LS_W, AM_CST, U_D2, 0, 21, 10)));
+    expect_word("packets ahead of the NOP", COUNT_ADDR, 32'(ahead));
+    expect_word("packets after the NOP", COUNT_ADDR + 4, 32'(filled));
+    epilogue();
+  endfunction
+endclass
+
 // Select an acceptance test by name
 function automatic fdsp_test create_accept_test(string name, int unsigned seed);
   fdsp_test test;
@@ -774,6 +813,10 @@ function automatic fdsp_test create_accept_test(string name, int unsigned seed);
     end
     "undefined_kinds", "undefined_mvc_to": begin
       undefined_kinds_test created = new(name, seed, name == "undefined_mvc_to");
+      test = created;
+    end
+    "branch_nop": begin
+      branch_nop_test created = new(name, seed);
       test = created;
     end
     "predicate_annul": begin
