@@ -712,3 +712,11 @@ ARGS_top_branch_nop = +TEST=branch_nop
 TOP_top_branch_nop_zero_wait = fdsp_tb_top
 FILES_top_branch_nop_zero_wait = dv/tb/fdsp_tb.f
 ARGS_top_branch_nop_zero_wait = +TEST=branch_nop +FETCH_WAIT=zero +DATA_WAIT=zero
+TESTS += top_control_collision
+TOP_top_control_collision = fdsp_tb_top
+FILES_top_control_collision = dv/tb/fdsp_tb.f
+ARGS_top_control_collision = +TEST=control_collision
+TESTS += top_vtb_moved
+TOP_top_vtb_moved = fdsp_tb_top
+FILES_top_vtb_moved = dv/tb/fdsp_tb.f
+ARGS_top_vtb_moved = +TEST=vtb_moved

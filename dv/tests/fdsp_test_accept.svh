@@ -795,6 +795,161 @@ class branch_nop_test extends fdsp_test;
   endfunction
 endclass
 
+// Two MVC writes to one control register in one packet collide, unless one of them has
+// a false predicate. ISR and ICR of one flag in one packet are no collision.
+class control_collision_test extends fdsp_test;
+  localparam bit [31:0] RESULT_ADDR = 32'h0000_3000;
+  int results = 0;
+
+  function new(string test_name, int unsigned test_seed);
+    super.new(test_name, test_seed);
+    record_exceptions = 1'b1;
+  endfunction
+
+  function void colliding(int control);
+    bit [31:0] addr;
+    addr = prog.pkt(mvc_to(U_S1, control, 3), mvc_to(U_S2, control, 4));
+    expect_exception(addr, 8, CAUSE_COLLISION);
+    void'(prog.pkt(nop(1)));
+  endfunction
+
+  function void read_back(int control, bit [31:0] expected);
+    void'(prog.pkt(mvc_from(U_S1, control, 8)));
+    void'(prog.pkt(st(LS_W, AM_CST_POST, U_D1, 1, 21, 8)));
+    expect_word($sformatf("control register %0d", control), RESULT_ADDR + 4 * results, expected);
+    results++;
+  endfunction
+
+  virtual function void build();
+    prologue();
+    constant(U_S1, 21, RESULT_ADDR);
+    constant_pair(3, 32'h0000_0013, 3, 32'h0);
+    constant_pair(1, 32'h0, 4, 32'h0000_0001);
+    constant_pair(9, 32'h0, 9, 32'h0000_0010);
+
+    colliding(CTL_LMR);
+    colliding(CTL_AMR);
+    colliding(CTL_FPCR);
+    colliding(CTL_IER);
+    colliding(CTL_IRP);
+    colliding(CTL_IRQT0 + 2);
+    colliding(CTL_NRQS);
+    colliding(CTL_EFR);
+    read_back(CTL_LMR, 32'h0);
+    read_back(CTL_AMR, 32'h0);
+    read_back(CTL_IER, 32'h0);
+    read_back(CTL_IRP, 32'h0);
+
+    // A false predicate is no write
+    void'(prog.pkt(mvc_to(U_S1, CTL_LMR, 3, 1'b0, C_A1), mvc_to(U_S2, CTL_LMR, 4)));
+    read_back(CTL_LMR, 32'h1);
+    void'(prog.pkt(mvc_to(U_S1, CTL_AMR, 3), mvc_to(U_S2, CTL_AMR, 4, 1'b0, C_B0)));
+    read_back(CTL_AMR, 32'h13);
+
+    // ISR and ICR of INT4 in one packet leave the flag set
+    void'(prog.pkt(mvc_to(U_S1, CTL_ISR, 3), mvc_to(U_S2, CTL_ICR, 9)));
+    read_back(CTL_IFR, 32'h10);
+    void'(prog.pkt(mvc_to(U_S2, CTL_ICR, 9)));
+    read_back(CTL_IFR, 32'h0);
+    void'(prog.pkt(mvc_to(U_S1, CTL_AMR, 1), mvc_to(U_S2, CTL_LMR, 3)));
+    epilogue();
+  endfunction
+
+  virtual function int check(fdsp_image final_data);
+    return check_exception_log(final_data);
+  endfunction
+endclass
+
+// Exception, INT4 and NMI taken through a vector table moved by MVC to VTB. The moved
+// vectors log their own numbers plus 100, and the moved exception vector counts in A27.
+class vtb_moved_test extends fdsp_irq_test;
+  localparam bit [31:0] MOVED_VTB = 32'h0000_6000;
+  localparam bit [31:0] COUNT_ADDR = 32'h0000_6F00;
+
+  function new(string test_name, int unsigned test_seed);
+    super.new(test_name, test_seed);
+    record_exceptions = 1'b1;
+    start_ier = 32'h10;
+    min_interrupts = 2;
+  endfunction
+
+  function void moved_vectors();
+    bit [31:0] back = prog.here();
+    prog.org(MOVED_VTB + 32'h20);
+    prog.add(mvk(U_S1, 101, NMI_SCRATCH));
+    prog.add_b(U_S2, "nmi_common");
+    void'(prog.endp());
+    void'(prog.pkt(nop(5)));
+    prog.org(MOVED_VTB + 32'h40);
+    prog.add(rk(OPC_ADDK, U_L1, 1, 27, 27));
+    prog.add_b(U_S1, "exception");
+    void'(prog.endp());
+    void'(prog.pkt(nop(5)));
+    for (int vector = 4; vector <= 15; vector++) begin
+      prog.org(MOVED_VTB + 32 * vector);
+      prog.add(mvk(U_S1, 100 + vector, IRQ_VECTOR));
+      prog.add_b(U_S2, "irq_common");
+      void'(prog.endp());
+      void'(prog.pkt(nop(5)));
+    end
+    prog.org(back);
+  endfunction
+
+  virtual function void build();
+    bit [31:0] anchor;
+    bit [31:0] addr;
+    irq_prologue();
+    moved_vectors();
+    void'(prog.pkt(rr(OPC_SUB, U_L1, 27, 27, 27)));
+    set_ctl(CTL_VTB, MOVED_VTB);
+
+    // Exception
+    addr = prog.pkt(rr(OPC_ADD, U_L1, 3, 4, 9), rr(OPC_SUB, U_L1, 3, 4, 10));
+    expect_exception(addr, 8, CAUSE_UNIT);
+    void'(prog.pkt(nop(1)));
+
+    // INT4, then NMI
+    anchor = prog.pkt(nop(1));
+    edge_at(anchor, 1, 13'h1);
+    for (int index = 0; index < 12; index++) void'(prog.pkt(rk(OPC_ADDK, U_L2, 1, 10, 10)));
+    anchor = prog.pkt(nop(1));
+    edge_at(anchor, 1, 13'h1000);
+    for (int index = 0; index < 12; index++) void'(prog.pkt(rk(OPC_ADDK, U_L2, 1, 10, 10)));
+    ctl_result(CTL_VTB, "VTB", MOVED_VTB);
+    result(27, "exceptions through the moved vector", 32'h1);
+    irq_epilogue();
+  endfunction
+
+  // The log holds INT4 and NMI from the moved table at the model's boundaries
+  virtual function int check(fdsp_image final_data);
+    int errors = check_exception_log(final_data);
+    int vectors[2] = '{4, 1};
+    fdsp_ref_pkg::fdsp_ref_model model = fdsp_ref_pkg::fdsp_check::model;
+    if (model == null || model.irq_log_vector.size() != 2) begin
+      $error("%s: the model took %0d interrupts, expected 2", name,
+             model == null ? 0 : model.irq_log_vector.size());
+      return errors + 1;
+    end
+    foreach (vectors[index]) begin
+      if (model.irq_log_vector[index] != vectors[index] ||
+          final_data.read32(IRQ_LOG_ADDR + 8 * index) != 100 + vectors[index] ||
+          final_data.read32(IRQ_LOG_ADDR + 8 * index + 4) != model.irq_log_addr[index]) begin
+        $error("%s: log entry %0d holds vector %0d at %h, expected %0d at %h", name, index,
+               final_data.read32(IRQ_LOG_ADDR + 8 * index),
+               final_data.read32(IRQ_LOG_ADDR + 8 * index + 4), 100 + vectors[index],
+               model.irq_log_addr[index]);
+        errors++;
+      end
+    end
+    if (final_data.read32(IRQ_LOG_ADDR + 16) != 0) begin
+      $error("%s: more than two interrupts logged", name);
+      errors++;
+    end
+    $display("[%s] interrupts through the moved table compared", name);
+    return errors;
+  endfunction
+endclass
+
 // Select an acceptance test by name
 function automatic fdsp_test create_accept_test(string name, int unsigned seed);
   fdsp_test test;
@@ -817,6 +972,14 @@ function automatic fdsp_test create_accept_test(string name, int unsigned seed);
     end
     "branch_nop": begin
       branch_nop_test created = new(name, seed);
+      test = created;
+    end
+    "control_collision": begin
+      control_collision_test created = new(name, seed);
+      test = created;
+    end
+    "vtb_moved": begin
+      vtb_moved_test created = new(name, seed);
       test = created;
     end
     "predicate_annul": begin
