@@ -720,3 +720,43 @@ TESTS += top_vtb_moved
 TOP_top_vtb_moved = fdsp_tb_top
 FILES_top_vtb_moved = dv/tb/fdsp_tb.f
 ARGS_top_vtb_moved = +TEST=vtb_moved
+
+# Heavy backpressure at every port: grants, data stalls, fetch ready and fetch waits
+HEAVY_A = +GRANT_A_PERCENT=15 +GRANT_B_PERCENT=60 +STALL_PERCENT=15 +READY_PERCENT=15 +FETCH_MIN_WAIT=3
+HEAVY_B = +GRANT_A_PERCENT=80 +GRANT_B_PERCENT=10 +STALL_PERCENT=10 +READY_PERCENT=25 +FETCH_MIN_WAIT=2
+TESTS += top_random_legal_heavy_a top_random_legal_heavy_b
+TOP_top_random_legal_heavy_a = fdsp_tb_top
+FILES_top_random_legal_heavy_a = dv/tb/fdsp_tb.f
+SEED_top_random_legal_heavy_a = 4
+ARGS_top_random_legal_heavy_a = +TEST=random_legal $(HEAVY_A)
+TOP_top_random_legal_heavy_b = fdsp_tb_top
+FILES_top_random_legal_heavy_b = dv/tb/fdsp_tb.f
+SEED_top_random_legal_heavy_b = 5
+ARGS_top_random_legal_heavy_b = +TEST=random_legal $(HEAVY_B)
+TESTS += top_random_fp_circular_heavy_a
+TOP_top_random_fp_circular_heavy_a = fdsp_tb_top
+FILES_top_random_fp_circular_heavy_a = dv/tb/fdsp_tb.f
+SEED_top_random_fp_circular_heavy_a = 4
+ARGS_top_random_fp_circular_heavy_a = +TEST=random_fp_circular $(HEAVY_A)
+TESTS += top_irq_random_mixed_heavy_a top_irq_random_mixed_heavy_b
+TOP_top_irq_random_mixed_heavy_a = fdsp_tb_top
+FILES_top_irq_random_mixed_heavy_a = dv/tb/fdsp_tb.f
+SEED_top_irq_random_mixed_heavy_a = 4
+ARGS_top_irq_random_mixed_heavy_a = +TEST=irq_random_mixed $(HEAVY_A)
+TOP_top_irq_random_mixed_heavy_b = fdsp_tb_top
+FILES_top_irq_random_mixed_heavy_b = dv/tb/fdsp_tb.f
+SEED_top_irq_random_mixed_heavy_b = 5
+ARGS_top_irq_random_mixed_heavy_b = +TEST=irq_random_mixed $(HEAVY_B)
+TESTS += top_reset_stores_heavy_a top_reset_state_heavy_b top_irq_states_heavy_a
+TOP_top_reset_stores_heavy_a = fdsp_tb_top
+FILES_top_reset_stores_heavy_a = dv/tb/fdsp_tb.f
+SEED_top_reset_stores_heavy_a = 4
+ARGS_top_reset_stores_heavy_a = +TEST=reset_stores $(HEAVY_A)
+TOP_top_reset_state_heavy_b = fdsp_tb_top
+FILES_top_reset_state_heavy_b = dv/tb/fdsp_tb.f
+SEED_top_reset_state_heavy_b = 5
+ARGS_top_reset_state_heavy_b = +TEST=reset_state $(HEAVY_B) +READY_LOW_IN_RESET
+TOP_top_irq_states_heavy_a = fdsp_tb_top
+FILES_top_irq_states_heavy_a = dv/tb/fdsp_tb.f
+SEED_top_irq_states_heavy_a = 4
+ARGS_top_irq_states_heavy_a = +TEST=irq_states $(HEAVY_A)

@@ -60,7 +60,7 @@ module fdsp_l1d_model
 
   fdsp_rng rng;
   wait_profile_e profile = WAIT_ZERO;
-  int grant_percent = 70;
+  int grant_percent[PORTS] = '{70, 70};
   int stall_percent = 4;
   bit bank_conflicts = 1'b0;
 
@@ -101,6 +101,13 @@ module fdsp_l1d_model
   initial begin
     rng   = new(2);
     trace = $test$plusargs("L1D_TRACE");
+
+    // Take grant and stall rates of the random profile from plusargs
+    void'($value$plusargs("GRANT_A_PERCENT=%d", grant_percent[PORT_A]));
+    void'($value$plusargs("GRANT_B_PERCENT=%d", grant_percent[PORT_B]));
+    void'($value$plusargs("STALL_PERCENT=%d", stall_percent));
+    $display("l1d: grant rates %0d%% on A and %0d%% on B, stall starts %0d%%", grant_percent[PORT_A],
+             grant_percent[PORT_B], stall_percent);
     require_reset_transfer = $test$plusargs("reset_edge_transfers");
     if (require_reset_transfer) errors++;
   end
@@ -403,8 +410,8 @@ module fdsp_l1d_model
         db_gnt <= burst_hold_left == 0;
         l1d_stall <= burst_stall_left > 0;
       end else begin
-        da_gnt <= ordered.size() < MAX_QUEUED && burst_hold_left == 0 && rng.chance(grant_percent);
-        db_gnt <= ordered.size() < MAX_QUEUED && burst_hold_left == 0 && rng.chance(grant_percent);
+        da_gnt <= ordered.size() < MAX_QUEUED && burst_hold_left == 0 && rng.chance(grant_percent[PORT_A]);
+        db_gnt <= ordered.size() < MAX_QUEUED && burst_hold_left == 0 && rng.chance(grant_percent[PORT_B]);
         if (stall_left > 0) begin
           stall_left = stall_left - 1;
         end else if (rng.chance(stall_percent)) begin

@@ -25,6 +25,8 @@ module fdsp_l1p_model
   fdsp_rng rng;
   wait_profile_e profile = WAIT_ZERO;
   int ready_percent = 60;
+  int min_wait = 0;
+  bit ready_in_reset = 1'b1;
 
   // Accepted requests waiting for their response
   logic [31:5] pending_addr[$];
@@ -51,6 +53,12 @@ module fdsp_l1p_model
   initial begin
     require_reset_transfer = $test$plusargs("reset_edge_transfers");
     if (require_reset_transfer) errors++;
+
+    // Take the ready rate and the shortest response wait of the random profile from plusargs
+    void'($value$plusargs("READY_PERCENT=%d", ready_percent));
+    void'($value$plusargs("FETCH_MIN_WAIT=%d", min_wait));
+    if ($test$plusargs("READY_LOW_IN_RESET")) ready_in_reset = 1'b0;
+    $display("l1p: request ready %0d%%, responses after at least %0d waits", ready_percent, min_wait);
   end
 
   final begin
@@ -88,15 +96,17 @@ module fdsp_l1p_model
   endfunction
 
   function automatic int draw_delay();
+    int delay;
     if (profile == WAIT_ZERO) return 0;
     case (rng.range(
         0, 9
     ))
-      0, 1, 2, 3: return 0;
-      4, 5, 6: return 1;
-      7, 8: return rng.range(2, 3);
-      default: return rng.range(4, MAX_WAIT);
+      0, 1, 2, 3: delay = 0;
+      4, 5, 6: delay = 1;
+      7, 8: delay = rng.range(2, 3);
+      default: delay = rng.range(4, MAX_WAIT);
     endcase
+    return delay < min_wait ? min_wait : delay;
   endfunction
 
   // Previous-cycle copies for the protocol checks
@@ -169,7 +179,7 @@ module fdsp_l1p_model
       end
       pending_addr.delete();
       pending_delay.delete();
-      pf_req_ready <= 1'b1;
+      pf_req_ready <= ready_in_reset;
       pf_rsp_valid <= 1'b0;
       pf_rsp_data  <= '0;
     end else begin
