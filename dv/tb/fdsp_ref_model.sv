@@ -478,6 +478,12 @@ package fdsp_ref_pkg;
       exceptions = 0;
       last_cause = EXC_NONE;
       mul.reset();
+
+      // Keep the interrupt log of the current run only, as the handlers' log restarts too
+      irq_log_vector.delete();
+      irq_log_addr.delete();
+      foreach (irq_count[vector]) irq_count[vector] = 0;
+      irq_taken_at_target = 0;
     endfunction
 
     // -------------------------------------------------------------------------
