@@ -760,3 +760,12 @@ TOP_top_irq_states_heavy_a = fdsp_tb_top
 FILES_top_irq_states_heavy_a = dv/tb/fdsp_tb.f
 SEED_top_irq_states_heavy_a = 4
 ARGS_top_irq_states_heavy_a = +TEST=irq_states $(HEAVY_A)
+TESTS += top_reset_irq_s1 top_reset_irq_s2
+TOP_top_reset_irq_s1 = fdsp_tb_top
+FILES_top_reset_irq_s1 = dv/tb/fdsp_tb.f
+SEED_top_reset_irq_s1 = 1
+ARGS_top_reset_irq_s1 = +TEST=reset_irq
+TOP_top_reset_irq_s2 = fdsp_tb_top
+FILES_top_reset_irq_s2 = dv/tb/fdsp_tb.f
+SEED_top_reset_irq_s2 = 2
+ARGS_top_reset_irq_s2 = +TEST=reset_irq

@@ -950,6 +950,67 @@ class vtb_moved_test extends fdsp_irq_test;
   endfunction
 endclass
 
+// Random packets of every kind with random edges on the maskable lines in every clock
+// and through three resets in mid-run. Edges keep coming while rst_n is low, so lines
+// are high at the release and rise in the first cycles after it. NMI stays low, because
+// an NMI inside a maskable handler's logging would split its log entry.
+class reset_irq_test extends irq_random_mixed_test;
+  function new(string test_name, int unsigned test_seed);
+    super.new(test_name, test_seed);
+    start_ier = 32'h30;
+    random_edges = 1'b1;
+    edge_percent = 1;
+    random_nmi = 1'b0;
+    min_interrupts = 1;
+    for (int index = 0; index < 3; index++) reset_cycles.push_back(rng.range(300, 1500));
+  endfunction
+
+  // Drop the edges placed at packets, NMI among them
+  virtual function void build();
+    super.build();
+    triggers.delete();
+  endfunction
+
+  // The model and the handlers both restart their logs at reset, so the log holds the
+  // last run at its start. Earlier runs may have left longer logs behind it, so the
+  // words past the last run's entries are not checked.
+  virtual function int check(fdsp_image final_data);
+    int errors = 0;
+    int found;
+    bit [63:0] model_entries[$];
+    bit [63:0] logged;
+    fdsp_ref_pkg::fdsp_ref_model model = fdsp_ref_pkg::fdsp_check::model;
+    if (model == null) begin
+      $error("%s: no model to compare the interrupt log with", name);
+      return 1;
+    end
+    foreach (model.irq_log_vector[index])
+    model_entries.push_back({32'(model.irq_log_vector[index]), model.irq_log_addr[index]});
+    for (int index = 0; index < model.irq_log_vector.size(); index++) begin
+      logged = {final_data.read32(IRQ_LOG_ADDR + 8 * index),
+                final_data.read32(IRQ_LOG_ADDR + 8 * index + 4)};
+      found = -1;
+      foreach (model_entries[entry]) if (model_entries[entry] == logged) found = entry;
+      if (found >= 0) model_entries.delete(found);
+      else begin
+        if (errors < 10)
+          $error("%s: log entry %0d (vector %0d at %h) was not taken by the model", name, index,
+                 logged[63:32], logged[31:0]);
+        errors++;
+      end
+    end
+    if (model.irq_log_vector.size() < min_interrupts) begin
+      $error("%s: %0d interrupts in the last run, at least %0d expected", name,
+             model.irq_log_vector.size(), min_interrupts);
+      errors++;
+    end
+    $display("[%s] %0d interrupts of the last run compared (NMI %0d, INT4 %0d, INT5 %0d)", name,
+             model.irq_log_vector.size(), model.irq_count[1], model.irq_count[4],
+             model.irq_count[5]);
+    return errors;
+  endfunction
+endclass
+
 // Select an acceptance test by name
 function automatic fdsp_test create_accept_test(string name, int unsigned seed);
   fdsp_test test;
@@ -968,6 +1029,10 @@ function automatic fdsp_test create_accept_test(string name, int unsigned seed);
     end
     "undefined_kinds", "undefined_mvc_to": begin
       undefined_kinds_test created = new(name, seed, name == "undefined_mvc_to");
+      test = created;
+    end
+    "reset_irq": begin
+      reset_irq_test created = new(name, seed);
       test = created;
     end
     "branch_nop": begin
