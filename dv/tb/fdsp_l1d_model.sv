@@ -245,6 +245,10 @@ module fdsp_l1d_model
                  port_req[port]);
           errors++;
         end
+      end else if (reset_edge_seen && port_req[port] !== 1'b0) begin
+        $error("l1d: port %s request is %b at the first edge out of reset",
+               port == PORT_A ? "A" : "B", port_req[port]);
+        errors++;
       end else if ($isunknown(port_req[port])) begin
         $error("l1d: port %s request is unknown", port == PORT_A ? "A" : "B");
         errors++;

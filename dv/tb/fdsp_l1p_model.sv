@@ -138,6 +138,13 @@ module fdsp_l1p_model
         $error("l1p: pf_rsp_ready is %b during reset", pf_rsp_ready);
         errors++;
       end
+    end else if (!rst_last) begin
+      // The handshake flops still hold their reset values at the first edge out of reset
+      if (pf_req_valid !== 1'b0 || pf_rsp_ready !== 1'b0) begin
+        $error("l1p: at the first edge out of reset pf_req_valid is %b and pf_rsp_ready is %b",
+               pf_req_valid, pf_rsp_ready);
+        errors++;
+      end
     end else begin
       if ($isunknown(pf_req_valid) || $isunknown(pf_rsp_ready)) begin
         $error("l1p: unknown handshake outputs (valid %b, ready %b)", pf_req_valid, pf_rsp_ready);
