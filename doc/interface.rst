@@ -472,7 +472,7 @@ causes, EFR records the first of this list.
      - Case
    * - 0
      - Undefined encoding
-     - Any instruction of the packet is undefined (reserved predicate, opcode, format or register alignment, x where not allowed)
+     - Any instruction of the packet is undefined (reserved predicate, opcode or format, a nonzero field that must be 0, register alignment, x where not allowed)
    * - 1
      - Unit conflict
      - Two instructions for one unit, two NOPs, or nine chained slots (no p-bit of 0 among eight slots)
@@ -707,10 +707,10 @@ LMR.SATF.
      - branch to src2 with bit 0 cleared (x allowed; dst and src1 fields must be 0)
    * - op F1
      - B IRP
-     - branch to IRP and restore the IRP return state (all fields 0)
+     - branch to IRP and restore the IRP return state (dst, src2, src1 and x must be 0)
    * - op F2
      - B NRP
-     - branch to NRP and restore the NRP return state (all fields 0)
+     - branch to NRP and restore the NRP return state (dst, src2, src1 and x must be 0)
    * - op F3
      - MVC to
      - control register number dst = src2 (x allowed; src1 must be 0)
@@ -1160,12 +1160,12 @@ not listed read as 0 and ignore writes.
      - read only
    * - 3
      - ISR
-     - writing 1 to bit 15:4 sets the IFR flag
+     - 15:4, a 1 sets the IFR flag of INT4 to INT15
      - 
      - write only
    * - 4
      - ICR
-     - writing 1 to bit 15:4 or 1 clears the IFR flag
+     - 15:4 and 1, a 1 clears the IFR flag of INT4 to INT15 or NMI
      - 
      - write only
    * - 5
@@ -1225,9 +1225,14 @@ not listed read as 0 and ignore writes.
      - read/write
 
 The kind of a saved branch is 0 for an ordinary branch, 1 for B IRP and 2 for
-B NRP. EFR bit 31 is set when the register files see two writes to one
-register in one cycle. It can only be set if the packet checks are wrong, and
-it never raises an exception by itself.
+B NRP. Kind 3 is reserved and must not be written.
+
+EFR bit 31 is set when the register files see two writes to one register in
+one cycle. It can only be set if the packet checks are wrong, and it never
+raises an exception by itself. For two writes that land in cycle *T*, an MVC
+read issued in *T+2* or later sees the bit, and one issued in *T+1* or earlier
+reads the old value. The register files keep their own flag set until reset,
+so from *T+2* on bit 31 reads 1 whatever is written to EFR.
 
 Writes that meet in one cycle:
 
@@ -1247,6 +1252,10 @@ flag, and one issued in *t+L* or earlier reads the old value. An MVC write of
 the register issued in *t+L* or earlier is ORed with the flag, so the flag
 stays set; one issued in *t+L+1* or later replaces it.
 
+The IFR flag of an interrupt edge is set at the end of the cycle in which the
+line is first high, so recognition and an MVC read of IFR see it from the next
+cycle on.
+
 Exceptions and interrupts
 =========================
 
@@ -1254,8 +1263,8 @@ Interrupts and exceptions are taken at one boundary, the packet about to
 complete E1. On entry that packet and every packet behind it are annulled.
 Everything issued before it completes. The empty packets of a multi-cycle
 NOP are no boundary: an interrupt waits until the NOP's last cycle has
-issued. Between the boundary and the first
-packet of the handler the cycles are empty issue cycles, not stall cycles.
+issued. Between the boundary and the first packet of the handler the cycles
+are empty issue cycles, not stall cycles.
 The first handler packet issues only when no write from before the boundary
 is still in flight, so the handler sees a settled machine.
 
@@ -1291,7 +1300,10 @@ them.
 ``B IRP`` and ``B NRP`` are branches with five delay slots. When the return's
 target packet P is dispatched, the saved entries take the place of the
 return's own queue entry, so with B IRP issued in cycle *t*, P issues in
-*t+6* and the target of entry *k* in *t+6+k*. When P reaches the E1 boundary,
+*t+6* and the target of entry *k* in *t+6+k*. The return takes its target
+from IRP or NRP in the cycle it issues and its saved entries in the cycle its
+fourth delay slot issues, so an MVC write of the return state in the fourth
+or fifth delay slot is not used by this return. When P reaches the E1 boundary,
 B IRP copies PGIE to GIE and B NRP sets NMIE. This happens even if P is
 annulled there, and before an exception or interrupt entry at that boundary
 updates the same bits. Interrupt recognition at P's boundary already uses the
@@ -1306,7 +1318,8 @@ NMIE and fetches from VTB + 64. If NMIE was already clear, EFR bit 30
 (nested exception) is set as well and NRP is overwritten. This is the case
 for an exception in the delay slots of B NRP, because NMIE is set only when
 its target reaches E1: the return state that B NRP was about to restore is
-lost. GIE and PGIE are not changed. Software clears EFR by writing it.
+lost. GIE and PGIE are not changed. Software clears bits 0 to 4 and 30 of
+EFR by writing it.
 
 Interrupts
 ----------
@@ -1314,14 +1327,15 @@ Interrupts
 An interrupt is recognized at the boundary when its flag and enable are set,
 GIE and NMIE are set (NMI needs only NMIE), and no B IRP or B NRP is in
 flight. The flags and enables are read in the boundary cycle itself, so MVC
-writes issued before the boundary are in effect. Priority is NMI, then INT4
-to INT15 from INT4 down. An interrupt and an illegal packet at one boundary
-take the interrupt, and the packet is checked again after the return.
+writes issued before the boundary are in effect. NMI has the highest
+priority, followed by INT4 to INT15 in that order. An interrupt and an illegal
+packet at one boundary take the interrupt, and the packet is checked again
+after the return.
 
 On entry to a maskable interrupt, P's address goes to IRP, the branches in
 flight to IRQS and IRQT, GIE to PGIE, and GIE is cleared. NMI entry saves to
 NRP, NRQS and NRQT and clears NMIE, leaving GIE and PGIE alone. Entry clears
-the taken interrupt's flag, NMI included, so a handler needs not write ICR.
+the taken interrupt's flag, NMI included, so a handler need not write ICR.
 An interrupt reaches its first handler packet within 16 cycles when no
 branch is in flight.
 
