@@ -52,6 +52,13 @@ class reset_state_test extends fdsp_test;
     void'(prog.pkt(mvc_to(U_S2, control, 25)));
   endfunction
 
+  // A saved-state value with every entry valid and no entry of the reserved kind 3
+  function bit [31:0] legal_status(bit [31:0] value);
+    bit [31:0] status = 32'h1F;
+    for (int entry = 1; entry <= 5; entry++) status[2*entry+3+:2] = 2'(value[2*entry+:2] % 3);
+    return status;
+  endfunction
+
   virtual function void build();
     // Fill the dump areas so that the last run's zeros are seen
     for (int pair = 0; pair < 16; pair++) begin
@@ -122,8 +129,8 @@ class reset_state_test extends fdsp_test;
     write_control(CTL_LMR, 32'h3);
     write_control(CTL_AMR, rng.next() & 32'h03FF_FFFF | 32'h1);
     write_control(CTL_FPCR, 32'hF3);
-    write_control(CTL_IRQS, rng.next() & 32'h7FFF | 32'h1);
-    write_control(CTL_NRQS, rng.next() & 32'h7FFF | 32'h1);
+    write_control(CTL_IRQS, legal_status(rng.next()));
+    write_control(CTL_NRQS, legal_status(rng.next()));
     for (int entry = 0; entry < 5; entry++) begin
       write_control(CTL_IRQT0 + entry, rng.next() | 32'h2);
       write_control(CTL_NRQT0 + entry, rng.next() | 32'h2);
@@ -538,6 +545,18 @@ class control_fields_test extends fdsp_test;
     write_control(control, restore);
   endfunction
 
+  // The saved-state registers take every kind but the reserved kind 3, so all ones is
+  // written as valid bits and kinds of 1, then of 2, with ones above bit 14
+  function void status_fields(int control);
+    write_control(control, 32'hFFFF_AABF);
+    read_control(control, 32'h0000_2ABF);
+    write_control(control, 32'h0);
+    read_control(control, 32'h0);
+    write_control(control, 32'hFFFF_D55F);
+    read_control(control, 32'h0000_555F);
+    write_control(control, 32'h0);
+  endfunction
+
   virtual function void build();
     prologue();
     constant(U_S1, 21, DUMP_ADDR);
@@ -552,8 +571,8 @@ class control_fields_test extends fdsp_test;
     fields(CTL_LMR, 32'h0000_0003, 32'h0);
     fields(CTL_AMR, 32'h03FF_FFFF, 32'h0);
     fields(CTL_FPCR, 32'h0000_00F3, 32'h0);
-    fields(CTL_IRQS, 32'h0000_7FFF, 32'h0);
-    fields(CTL_NRQS, 32'h0000_7FFF, 32'h0);
+    status_fields(CTL_IRQS);
+    status_fields(CTL_NRQS);
     for (int entry = 0; entry < 5; entry++) begin
       fields(CTL_IRQT0 + entry, 32'hFFFF_FFFE, 32'h0);
       fields(CTL_NRQT0 + entry, 32'hFFFF_FFFE, 32'h0);
