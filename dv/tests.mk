@@ -645,6 +645,131 @@ TESTS += top_irq_return_in_flight
 TOP_top_irq_return_in_flight = fdsp_tb_top
 FILES_top_irq_return_in_flight = dv/tb/fdsp_tb.f
 ARGS_top_irq_return_in_flight = +TEST=irq_return_in_flight
+
+# Release acceptance: state after reset, exception priority, interrupts against pipeline states
+TESTS += top_reset_state_s1 top_reset_state_s2 top_reset_state_zero_wait
+TOP_top_reset_state_s1 = fdsp_tb_top
+FILES_top_reset_state_s1 = dv/tb/fdsp_tb.f
+SEED_top_reset_state_s1 = 1
+ARGS_top_reset_state_s1 = +TEST=reset_state
+TOP_top_reset_state_s2 = fdsp_tb_top
+FILES_top_reset_state_s2 = dv/tb/fdsp_tb.f
+SEED_top_reset_state_s2 = 2
+ARGS_top_reset_state_s2 = +TEST=reset_state
+TOP_top_reset_state_zero_wait = fdsp_tb_top
+FILES_top_reset_state_zero_wait = dv/tb/fdsp_tb.f
+SEED_top_reset_state_zero_wait = 3
+ARGS_top_reset_state_zero_wait = +TEST=reset_state +FETCH_WAIT=zero +DATA_WAIT=zero
+TESTS += top_exc_priority top_exc_priority_zero_wait
+TOP_top_exc_priority = fdsp_tb_top
+FILES_top_exc_priority = dv/tb/fdsp_tb.f
+ARGS_top_exc_priority = +TEST=exc_priority
+TOP_top_exc_priority_zero_wait = fdsp_tb_top
+FILES_top_exc_priority_zero_wait = dv/tb/fdsp_tb.f
+ARGS_top_exc_priority_zero_wait = +TEST=exc_priority +FETCH_WAIT=zero +DATA_WAIT=zero
+TESTS += top_irq_states_s1 top_irq_states_s2 top_irq_states_zero_wait
+TOP_top_irq_states_s1 = fdsp_tb_top
+FILES_top_irq_states_s1 = dv/tb/fdsp_tb.f
+SEED_top_irq_states_s1 = 1
+ARGS_top_irq_states_s1 = +TEST=irq_states
+TOP_top_irq_states_s2 = fdsp_tb_top
+FILES_top_irq_states_s2 = dv/tb/fdsp_tb.f
+SEED_top_irq_states_s2 = 2
+ARGS_top_irq_states_s2 = +TEST=irq_states
+TOP_top_irq_states_zero_wait = fdsp_tb_top
+FILES_top_irq_states_zero_wait = dv/tb/fdsp_tb.f
+SEED_top_irq_states_zero_wait = 3
+ARGS_top_irq_states_zero_wait = +TEST=irq_states +FETCH_WAIT=zero +DATA_WAIT=zero
+TESTS += top_undefined_kinds top_undefined_kinds_zero_wait
+TOP_top_undefined_kinds = fdsp_tb_top
+FILES_top_undefined_kinds = dv/tb/fdsp_tb.f
+ARGS_top_undefined_kinds = +TEST=undefined_kinds
+TOP_top_undefined_kinds_zero_wait = fdsp_tb_top
+FILES_top_undefined_kinds_zero_wait = dv/tb/fdsp_tb.f
+ARGS_top_undefined_kinds_zero_wait = +TEST=undefined_kinds +FETCH_WAIT=zero +DATA_WAIT=zero
+TESTS += top_control_fields
+TOP_top_control_fields = fdsp_tb_top
+FILES_top_control_fields = dv/tb/fdsp_tb.f
+ARGS_top_control_fields = +TEST=control_fields
+TESTS += top_irq_priority_all top_irq_priority_all_zero_wait
+TOP_top_irq_priority_all = fdsp_tb_top
+FILES_top_irq_priority_all = dv/tb/fdsp_tb.f
+ARGS_top_irq_priority_all = +TEST=irq_priority_all
+TOP_top_irq_priority_all_zero_wait = fdsp_tb_top
+FILES_top_irq_priority_all_zero_wait = dv/tb/fdsp_tb.f
+ARGS_top_irq_priority_all_zero_wait = +TEST=irq_priority_all +FETCH_WAIT=zero +DATA_WAIT=zero
+TESTS += top_undefined_mvc_to
+TOP_top_undefined_mvc_to = fdsp_tb_top
+FILES_top_undefined_mvc_to = dv/tb/fdsp_tb.f
+ARGS_top_undefined_mvc_to = +TEST=undefined_mvc_to
+TESTS += top_predicate_annul
+TOP_top_predicate_annul = fdsp_tb_top
+FILES_top_predicate_annul = dv/tb/fdsp_tb.f
+ARGS_top_predicate_annul = +TEST=predicate_annul
+TESTS += top_branch_nop top_branch_nop_zero_wait
+TOP_top_branch_nop = fdsp_tb_top
+FILES_top_branch_nop = dv/tb/fdsp_tb.f
+ARGS_top_branch_nop = +TEST=branch_nop
+TOP_top_branch_nop_zero_wait = fdsp_tb_top
+FILES_top_branch_nop_zero_wait = dv/tb/fdsp_tb.f
+ARGS_top_branch_nop_zero_wait = +TEST=branch_nop +FETCH_WAIT=zero +DATA_WAIT=zero
+TESTS += top_control_collision
+TOP_top_control_collision = fdsp_tb_top
+FILES_top_control_collision = dv/tb/fdsp_tb.f
+ARGS_top_control_collision = +TEST=control_collision
+TESTS += top_vtb_moved
+TOP_top_vtb_moved = fdsp_tb_top
+FILES_top_vtb_moved = dv/tb/fdsp_tb.f
+ARGS_top_vtb_moved = +TEST=vtb_moved
+
+# Heavy backpressure at every port: grants, data stalls, fetch ready and fetch waits
+HEAVY_A = +GRANT_A_PERCENT=15 +GRANT_B_PERCENT=60 +STALL_PERCENT=15 +READY_PERCENT=15 +FETCH_MIN_WAIT=3
+HEAVY_B = +GRANT_A_PERCENT=80 +GRANT_B_PERCENT=10 +STALL_PERCENT=10 +READY_PERCENT=25 +FETCH_MIN_WAIT=2
+TESTS += top_random_legal_heavy_a top_random_legal_heavy_b
+TOP_top_random_legal_heavy_a = fdsp_tb_top
+FILES_top_random_legal_heavy_a = dv/tb/fdsp_tb.f
+SEED_top_random_legal_heavy_a = 4
+ARGS_top_random_legal_heavy_a = +TEST=random_legal $(HEAVY_A)
+TOP_top_random_legal_heavy_b = fdsp_tb_top
+FILES_top_random_legal_heavy_b = dv/tb/fdsp_tb.f
+SEED_top_random_legal_heavy_b = 5
+ARGS_top_random_legal_heavy_b = +TEST=random_legal $(HEAVY_B)
+TESTS += top_random_fp_circular_heavy_a
+TOP_top_random_fp_circular_heavy_a = fdsp_tb_top
+FILES_top_random_fp_circular_heavy_a = dv/tb/fdsp_tb.f
+SEED_top_random_fp_circular_heavy_a = 4
+ARGS_top_random_fp_circular_heavy_a = +TEST=random_fp_circular $(HEAVY_A)
+TESTS += top_irq_random_mixed_heavy_a top_irq_random_mixed_heavy_b
+TOP_top_irq_random_mixed_heavy_a = fdsp_tb_top
+FILES_top_irq_random_mixed_heavy_a = dv/tb/fdsp_tb.f
+SEED_top_irq_random_mixed_heavy_a = 4
+ARGS_top_irq_random_mixed_heavy_a = +TEST=irq_random_mixed $(HEAVY_A)
+TOP_top_irq_random_mixed_heavy_b = fdsp_tb_top
+FILES_top_irq_random_mixed_heavy_b = dv/tb/fdsp_tb.f
+SEED_top_irq_random_mixed_heavy_b = 5
+ARGS_top_irq_random_mixed_heavy_b = +TEST=irq_random_mixed $(HEAVY_B)
+TESTS += top_reset_stores_heavy_a top_reset_state_heavy_b top_irq_states_heavy_a
+TOP_top_reset_stores_heavy_a = fdsp_tb_top
+FILES_top_reset_stores_heavy_a = dv/tb/fdsp_tb.f
+SEED_top_reset_stores_heavy_a = 4
+ARGS_top_reset_stores_heavy_a = +TEST=reset_stores $(HEAVY_A)
+TOP_top_reset_state_heavy_b = fdsp_tb_top
+FILES_top_reset_state_heavy_b = dv/tb/fdsp_tb.f
+SEED_top_reset_state_heavy_b = 5
+ARGS_top_reset_state_heavy_b = +TEST=reset_state $(HEAVY_B) +READY_LOW_IN_RESET
+TOP_top_irq_states_heavy_a = fdsp_tb_top
+FILES_top_irq_states_heavy_a = dv/tb/fdsp_tb.f
+SEED_top_irq_states_heavy_a = 4
+ARGS_top_irq_states_heavy_a = +TEST=irq_states $(HEAVY_A)
+TESTS += top_reset_irq_s1 top_reset_irq_s2
+TOP_top_reset_irq_s1 = fdsp_tb_top
+FILES_top_reset_irq_s1 = dv/tb/fdsp_tb.f
+SEED_top_reset_irq_s1 = 1
+ARGS_top_reset_irq_s1 = +TEST=reset_irq
+TOP_top_reset_irq_s2 = fdsp_tb_top
+FILES_top_reset_irq_s2 = dv/tb/fdsp_tb.f
+SEED_top_reset_irq_s2 = 2
+ARGS_top_reset_irq_s2 = +TEST=reset_irq
 TESTS += top_encodings
 TOP_top_encodings = fdsp_tb_top
 FILES_top_encodings = dv/tb/fdsp_tb.f
