@@ -1238,8 +1238,8 @@ Writes that meet in one cycle:
 
 * A hardware update of GIE, PGIE or NMIE wins over an MVC write of CSR in the
   same cycle.
-* A sticky bit (LMR.SATF, FPCR flags, EFR causes and bit 31, IFR flags) takes the MVC
-  value ORed with the flags that land in the same cycle.
+* A sticky bit (LMR.SATF, the FPCR flags, and the EFR causes and bit 30)
+  takes the MVC value ORed with the flags that land in the same cycle.
 * An interrupt edge setting a flag wins over an ICR clear or an entry clear
   of that flag in the same cycle. ISR and ICR written in one packet for the
   same flag leave it set.
