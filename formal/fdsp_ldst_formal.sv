@@ -29,6 +29,7 @@ module fdsp_ldst_formal
   fdsp_wport_if wp_ld ();
   fdsp_lsq_if lsq ();
   fdsp_dmem_if mem ();
+  dec_t [PACKET_UNITS-1:0] e1_dec;
   logic stall;
   logic stall_req;
   logic active;
@@ -40,47 +41,9 @@ module fdsp_ldst_formal
   // Stall whenever the queue asks, and at any other time
   assign stall = stall_req || other_stall;
 
-  assign issue.stall = stall;
-  assign issue.dc_pkt = dc_pkt;
-  assign issue.e1_pkt = e1_pkt;
-  assign issue.e1_pred = e1_pred;
-  assign issue.e1_kill = e1_kill;
+  // Drive the free packets, their decode and the operands
+  fdsp_formal_issue u_issue (.*);
 
-  // Decode the free packets as DC does
-  dec_t [PACKET_UNITS-1:0] dc_dec;
-  dec_t [PACKET_UNITS-1:0] e1_dec;
-
-  for (genvar i = 0; i < PACKET_UNITS; i++) begin : g_decode
-    fdsp_decode #(
-        .SLOT(slot_e'(i))
-    ) u_dc_decode (
-        .clk(clk),
-        .rst_n(rst_n),
-        .stall(1'b1),
-        .kill(1'b0),
-        .uop(dc_pkt.uop[i]),
-        .dc_dec(dc_dec[i]),
-        .e1_dec()
-    );
-
-    fdsp_decode #(
-        .SLOT(slot_e'(i))
-    ) u_e1_decode (
-        .clk(clk),
-        .rst_n(rst_n),
-        .stall(1'b1),
-        .kill(1'b0),
-        .uop(e1_pkt.uop[i]),
-        .dc_dec(e1_dec[i]),
-        .e1_dec()
-    );
-  end
-
-  assign issue.dc_dec = dc_dec;
-  assign issue.e1_dec = e1_dec;
-  assign opnd.src1 = src1;
-  assign opnd.src2 = src2;
-  assign opnd.src3 = src3;
   assign mem.gnt = gnt;
   assign mem.rvalid = rvalid;
   assign mem.rdata = rdata;
