@@ -2,12 +2,14 @@
 
 module fdsp_dispatch_formal
   import fdsp_pkg::*;
-(
+#(
+    parameter int POINTER = -1
+) (
     input logic clk,
     input logic rst_n,
     input logic stall,
     input logic cur_sid,
-    input xpkt_t [1:0][1:0] xpkt,
+    input xpkt_t [1:0][1:0] xpkt_free,
     input logic [1:0] first_pos,
     input logic [1:0][3:0] slot_ptr,
     input logic hold,
@@ -22,14 +24,20 @@ module fdsp_dispatch_formal
 
   localparam int unsigned SPAN = 2 * MAX_SLOTS;
 
+  // Free bits of a slot: p-bit, side, unit, op bits 4:0 and the displacement's bits 1:0 and sign
+  localparam logic [31:0] SLOT_FREE = 32'h0800_01FF;
+
   fdsp_fe_if fe ();
   fdsp_issue_if issue ();
   fdsp_dpctl_if dpctl ();
+  xpkt_t [1:0][1:0] xpkt;
   logic packets_formed;
   logic sid;
   logic [PACKET_UNITS-1:0] valids;
   logic [PACKET_UNITS-1:0][31:0] instr;
   logic [PACKET_UNITS-1:0][31:0] addr;
+  logic has_branch;
+  logic [1:0] branch_takes_q;
 
   assign fe.cur_sid = cur_sid;
   assign fe.xpkt = xpkt;
@@ -44,6 +52,20 @@ module fdsp_dispatch_formal
   assign dpctl.req_valid = req_valid;
   assign dpctl.req_addr = req_addr;
   assign dpctl.req_left = req_left;
+
+  // Tie the other bits of every slot to 0
+  // The words only pass through the window, so a few free bits show any misrouted slot, and
+  // constant bits keep the window's multiplexers small enough for the solver.
+  always_comb begin
+    xpkt = xpkt_free;
+    for (int s = 0; s < 2; s++) begin
+      for (int p = 0; p < 2; p++) begin
+        for (int j = 0; j < MAX_SLOTS; j++) begin
+          xpkt[s][p].slot[j].instr = xpkt_free[s][p].slot[j].instr & SLOT_FREE;
+        end
+      end
+    end
+  end
 
   fdsp_formal_reset u_reset (
       .clk  (clk),
@@ -89,6 +111,15 @@ module fdsp_dispatch_formal
   well_formed_packets :
   assume property (@(posedge clk) packets_formed);
 
+  // Fix the slot pointer of the stream read, one proof task for each value
+  // With a fixed pointer the window's multiplexers reduce to a choice by the packet size, which
+  // the solver can compare with the reference. Every property reads the pointer of one cycle
+  // only, and a stall holds any DP state, so the tasks together cover every pointer sequence.
+  if (POINTER >= 0) begin : g_pointer
+    pointer_of_task :
+    assume property (@(posedge clk) slot_ptr[cur_sid ^ tgt_due] == 4'(POINTER));
+  end
+
   // Entries are taken in issue cycles only
   flush_in_issue_cycle :
   assume property (@(posedge clk) !flush || !stall);
@@ -124,6 +155,31 @@ module fdsp_dispatch_formal
       addr[k]   = span_addr[slot_ptr[sid]+k];
     end
   end
+
+  // Show a switch to the target stream right after two packets with branches
+  always_comb begin
+    logic chained;
+    chained = 1'b1;
+    has_branch = 1'b0;
+    for (int k = 0; k < PACKET_UNITS; k++) begin
+      if (chained && valids[k] && instr[k][F_UNIT_LO+:2] == UNIT_S &&
+          instr[k][F_OP_LO+:3] == SFMT_BDISP) begin
+        has_branch = 1'b1;
+      end
+      chained = chained && valids[k] && instr[k][0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      branch_takes_q <= '0;
+    end else if (!stall) begin
+      branch_takes_q <= {branch_takes_q[0], fe.take && !flush && has_branch};
+    end
+  end
+
+  switch_after_branches :
+  cover property (@(posedge clk) rst_n && fe.take && tgt_due && req_valid && &branch_takes_q);
 
   fdsp_dispatch_order_checker u_order (
       .clk(clk),

@@ -1,7 +1,9 @@
 # Formal proofs
 
 # Longest jobs first
+DISPATCH_POINTERS := 0 1 2 3 4 5 6 7 8 9 10 11 12 13 14 15
 FORMAL_JOBS := pipe_ctrl.collision pipe_ctrl.entry pipe_ctrl.registers fe pipe_ctrl.stall \
+  $(foreach pointer,$(DISPATCH_POINTERS),dispatch.p$(pointer)) dispatch.cover \
   pipe_ctrl.internal_error $(foreach unit,ls_unit l_unit fp_unit m_unit ldst,$(unit).a $(unit).b)
 FORMAL_TIMEOUT ?= 900
 FORMAL_SIM_LIST := formal/fdsp_formal_sim.f

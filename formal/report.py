@@ -74,7 +74,9 @@ def report(job_dir, known):
         text=True,
         check=False,
     )
-    rows = [row for row in csv.DictReader(io.StringIO(listing.stdout)) if row.get("kind") == "ASSERT"]
+    # A cover job must reach each of its covers within its depth
+    kinds = ("ASSERT", "COVER") if options.get("mode") == "cover" else ("ASSERT",)
+    rows = [row for row in csv.DictReader(io.StringIO(listing.stdout)) if row.get("kind") in kinds]
     ok = status == "PASS" and code == 0
     if not rows:
         print(f"[formal] {name}: no property results could be read")
@@ -85,7 +87,12 @@ def report(job_dir, known):
         latest[row["name"]] = row
     for prop, row in sorted(latest.items()):
         result = row["status"]
-        if result == "PASS":
+        if row["kind"] == "COVER":
+            if result == "PASS":
+                depth = f"reached at step {row.get('depth') or '?'}"
+            else:
+                depth = f"not reached within depth {options.get('depth', '20')}"
+        elif result == "PASS":
             depth = describe_depth(options, result)
         elif row.get("depth"):
             depth = f"step {row['depth']}"

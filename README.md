@@ -154,7 +154,7 @@ data memory, as the requirements state them.
 | Layout, size | none | core 56,377 um2, cell area 35,343 um2, utilization 62.7%, 294,457 cells without fill and taps, 21,069 flops | `make pnr` |
 | Routed netlist against the RTL | proved equal | equivalent (mode replace, registers free) | `make pnr` |
 | Routed netlist from X, `loop_kernel` | passes, every control output known after reset | passes, no cycle with an unknown control output | `make pnr` |
-| Formal proofs | pass | result latency of every .L, .S, .M, binary32 and .D/load unit of both sides and load/store transfers under stall, proved unbounded; pipeline control (entries only at boundaries and never during a return, annulled packets, stall hold, write collisions) at small sizes, unbounded; fetch, expansion and dispatch in program order with nothing skipped or repeated, bounded at nine cycles from reset | `make formal` |
+| Formal proofs | pass | result latency of every .L, .S, .M, binary32 and .D/load unit of both sides and load/store transfers under stall, proved unbounded; pipeline control (entries only at boundaries and never during a return, annulled packets, stall hold, write collisions) at small sizes, unbounded; fetch, expansion and dispatch in program order with nothing skipped or repeated, bounded at nine cycles from reset; dispatch alone on free expanded packets, unbounded, with a stream switch after two branch packets reached at step 4 | `make formal` |
 | Mutants | every one killed, at most two waived | 106 rows, from 8 to 11 in each unit and 53 in control logic: 101 killed, 3 proved equivalent (m088, m105, m120), 2 waived (m108, m111); 1 min 45 s with three jobs | `make mutants` |
 | Line and branch coverage | 90% each | lines 97.3% (1863 of 1915) and branches 95.0% (782 of 823) of `rtl/` before exclusions, 100% of both after the 93 listed exclusions, all 71 cover points hit, all 106 cluster tests passed | `make coverage` |
 
@@ -183,9 +183,10 @@ its reason.
   layout without a hold margin missed hold at the fast corner by 1.37 ps.
 - The fetch, expansion and dispatch proof (`make formal`, job `fe`) is bounded at nine cycles
   from reset, which reaches a redirect but no stream switch. Switches, several branches in flight
-  and a full fetch buffer are checked only by the same properties bound into cluster tests. The
-  dispatch harness on free expanded packets (`formal/dispatch.sby`) is not run, because its
-  induction did not finish in about 1,000 s on the rebuilt dispatcher.
+  and a full fetch buffer are checked only by the same properties bound into cluster tests, and
+  by the dispatch proof of DP alone (jobs `dispatch.p0` to `dispatch.p15`, one for each slot
+  pointer). That proof is unbounded, but only 10 bits of each slot word are free in it, so a fault
+  that misroutes only the other bits is left to the simulator.
 - Pipeline control is proved only at small sizes (five unit slots, registers 0 to 7, and four
   slots with registers 0 to 3 for write collisions). The collision proof shows that every double
   landing is flagged, not that nothing else is, and the register proof lets IFR flags rise after
