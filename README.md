@@ -182,10 +182,11 @@ its reason.
   has not been run on the final RTL, whose `make synth` figures are given above. An earlier
   layout without a hold margin missed hold at the fast corner by 1.37 ps.
 - The fetch, expansion and dispatch proof (`make formal`, job `fe`) is bounded at nine cycles
-  from reset, which reaches a redirect but no stream switch. Switches, several branches in flight
-  and a full fetch buffer are checked only by the same properties bound into cluster tests, and
-  by the dispatch proof of DP alone (jobs `dispatch.p0` to `dispatch.p15`, one for each slot
-  pointer). That proof is unbounded, but only 10 bits of each slot word are free in it, so a fault
+  from reset, which reaches a redirect but no stream switch. A memory without wait states and no
+  free stall did not bring a switch within the time budget either. Switches, several branches in
+  flight and a full fetch buffer are checked only by the same properties bound into cluster
+  tests, and by the dispatch proof of DP alone (jobs `dispatch.p0` to `dispatch.p15`, one for
+  each slot pointer). That proof is unbounded, but only 10 bits of each slot word are free in it, so a fault
   that misroutes only the other bits is left to the simulator.
 - Pipeline control is proved only at small sizes (five unit slots, registers 0 to 7, and four
   slots with registers 0 to 3 for write collisions). The collision proof shows that every double
