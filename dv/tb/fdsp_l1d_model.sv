@@ -60,7 +60,7 @@ module fdsp_l1d_model
 
   fdsp_rng rng;
   wait_profile_e profile = WAIT_ZERO;
-  int grant_percent = 70;
+  int grant_percent[PORTS] = '{70, 70};
   int stall_percent = 4;
   int max_response_wait = MAX_RESPONSE_WAIT;
   int hold_percent = 0;
@@ -105,6 +105,13 @@ module fdsp_l1d_model
   initial begin
     rng   = new(2);
     trace = $test$plusargs("L1D_TRACE");
+
+    // Take grant and stall rates of the random profile from plusargs
+    void'($value$plusargs("GRANT_A_PERCENT=%d", grant_percent[PORT_A]));
+    void'($value$plusargs("GRANT_B_PERCENT=%d", grant_percent[PORT_B]));
+    void'($value$plusargs("STALL_PERCENT=%d", stall_percent));
+    $display("l1d: grant rates %0d%% on A and %0d%% on B, stall starts %0d%%", grant_percent[PORT_A],
+             grant_percent[PORT_B], stall_percent);
     require_reset_transfer = $test$plusargs("reset_edge_transfers");
     if (require_reset_transfer) errors++;
   end
@@ -121,17 +128,14 @@ module fdsp_l1d_model
     profile = wait_profile;
     bank_conflicts = wait_profile != WAIT_ZERO;
 
-    // Take the random profile's figures from plusargs. A hold keeps both grants low
-    // for up to max_hold cycles, and starts in hold_percent of the cycles without one.
-    void'($value$plusargs("GRANT_PERCENT=%d", grant_percent));
-    void'($value$plusargs("STALL_PERCENT=%d", stall_percent));
+    // Take the longest load wait and the grant holds from plusargs. A hold keeps both
+    // grants low for up to max_hold cycles, and starts in hold_percent of the cycles without one.
     void'($value$plusargs("DATA_MAX_WAIT=%d", max_response_wait));
     void'($value$plusargs("GRANT_HOLD_PERCENT=%d", hold_percent));
     void'($value$plusargs("GRANT_HOLD_MAX=%d", max_hold));
-    if (profile != WAIT_ZERO && (grant_percent != 70 || stall_percent != 4 ||
-        max_response_wait != MAX_RESPONSE_WAIT || hold_percent != 0))
-      $display("l1d: grants %0d%% of cycles, stalls %0d%%, load data after up to %0d cycles, grant holds of up to %0d cycles in %0d%%",
-               grant_percent, stall_percent, max_response_wait, max_hold, hold_percent);
+    if (profile != WAIT_ZERO && (max_response_wait != MAX_RESPONSE_WAIT || hold_percent != 0))
+      $display("l1d: load data after up to %0d cycles, grant holds of up to %0d cycles in %0d%%",
+               max_response_wait, max_hold, hold_percent);
   endtask
 
   // Load and read contents
@@ -254,6 +258,10 @@ module fdsp_l1d_model
                  port_req[port]);
           errors++;
         end
+      end else if (reset_edge_seen && port_req[port] !== 1'b0) begin
+        $error("l1d: port %s request is %b at the first edge out of reset",
+               port == PORT_A ? "A" : "B", port_req[port]);
+        errors++;
       end else if ($isunknown(port_req[port])) begin
         $error("l1d: port %s request is unknown", port == PORT_A ? "A" : "B");
         errors++;
@@ -423,9 +431,9 @@ module fdsp_l1d_model
         if (hold_left > 0) hold_left = hold_left - 1;
         else if (hold_percent > 0 && rng.chance(hold_percent)) hold_left = rng.range(1, max_hold);
         da_gnt <= ordered.size() < MAX_QUEUED && burst_hold_left == 0 && hold_left == 0 &&
-            rng.chance(grant_percent);
+            rng.chance(grant_percent[PORT_A]);
         db_gnt <= ordered.size() < MAX_QUEUED && burst_hold_left == 0 && hold_left == 0 &&
-            rng.chance(grant_percent);
+            rng.chance(grant_percent[PORT_B]);
         if (stall_left > 0) begin
           stall_left = stall_left - 1;
         end else if (rng.chance(stall_percent)) begin

@@ -26,6 +26,8 @@ module fdsp_l1p_model
   wait_profile_e profile = WAIT_ZERO;
   int ready_percent = 60;
   int max_wait = MAX_WAIT;
+  int min_wait = 0;
+  bit ready_in_reset = 1'b1;
 
   // Accepted requests waiting for their response
   logic [31:5] pending_addr[$];
@@ -52,6 +54,12 @@ module fdsp_l1p_model
   initial begin
     require_reset_transfer = $test$plusargs("reset_edge_transfers");
     if (require_reset_transfer) errors++;
+
+    // Take the ready rate and the shortest response wait of the random profile from plusargs
+    void'($value$plusargs("READY_PERCENT=%d", ready_percent));
+    void'($value$plusargs("FETCH_MIN_WAIT=%d", min_wait));
+    if ($test$plusargs("READY_LOW_IN_RESET")) ready_in_reset = 1'b0;
+    $display("l1p: request ready %0d%%, responses after at least %0d waits", ready_percent, min_wait);
   end
 
   final begin
@@ -65,12 +73,10 @@ module fdsp_l1p_model
     rng = new(seed ^ 32'h1F0_0001);
     profile = wait_profile;
 
-    // Take the random profile's figures from plusargs
-    void'($value$plusargs("FETCH_READY_PERCENT=%d", ready_percent));
+    // Take the longest response wait from plusargs
     void'($value$plusargs("FETCH_MAX_WAIT=%d", max_wait));
-    if (profile != WAIT_ZERO && (ready_percent != 60 || max_wait != MAX_WAIT))
-      $display("l1p: request ready %0d%% of cycles, responses after up to %0d cycles", ready_percent,
-               max_wait);
+    if (profile != WAIT_ZERO && max_wait != MAX_WAIT)
+      $display("l1p: responses after up to %0d cycles", max_wait);
   endtask
 
   // Load and read the image
@@ -96,15 +102,17 @@ module fdsp_l1p_model
   endfunction
 
   function automatic int draw_delay();
+    int delay;
     if (profile == WAIT_ZERO) return 0;
     case (rng.range(
         0, 9
     ))
-      0, 1, 2, 3: return 0;
-      4, 5, 6: return 1;
-      7, 8: return rng.range(2, 3);
-      default: return rng.range(4, max_wait);
+      0, 1, 2, 3: delay = 0;
+      4, 5, 6: delay = 1;
+      7, 8: delay = rng.range(2, 3);
+      default: delay = rng.range(4, max_wait);
     endcase
+    return delay < min_wait ? min_wait : delay;
   endfunction
 
   // Previous-cycle copies for the protocol checks
@@ -134,6 +142,13 @@ module fdsp_l1p_model
       end
       if (!rst_last && pf_rsp_ready !== 1'b0) begin
         $error("l1p: pf_rsp_ready is %b during reset", pf_rsp_ready);
+        errors++;
+      end
+    end else if (!rst_last) begin
+      // The handshake flops still hold their reset values at the first edge out of reset
+      if (pf_req_valid !== 1'b0 || pf_rsp_ready !== 1'b0) begin
+        $error("l1p: at the first edge out of reset pf_req_valid is %b and pf_rsp_ready is %b",
+               pf_req_valid, pf_rsp_ready);
         errors++;
       end
     end else begin
@@ -177,7 +192,7 @@ module fdsp_l1p_model
       end
       pending_addr.delete();
       pending_delay.delete();
-      pf_req_ready <= 1'b1;
+      pf_req_ready <= ready_in_reset;
       pf_rsp_valid <= 1'b0;
       pf_rsp_data  <= '0;
     end else begin
