@@ -774,3 +774,70 @@ TESTS += top_encodings
 TOP_top_encodings = fdsp_tb_top
 FILES_top_encodings = dv/tb/fdsp_tb.f
 ARGS_top_encodings = +TEST=encodings
+
+# Long-run mixes, kept at fixed seeds
+STRESS_SLOW_DATA := +GRANT_A_PERCENT=30 +GRANT_B_PERCENT=30 +STALL_PERCENT=15 +DATA_MAX_WAIT=12 \
+  +GRANT_HOLD_PERCENT=3 +GRANT_HOLD_MAX=60
+STRESS_MAX_WAIT := +GRANT_A_PERCENT=10 +GRANT_B_PERCENT=10 +STALL_PERCENT=30 +DATA_MAX_WAIT=30 \
+  +GRANT_HOLD_PERCENT=5 +GRANT_HOLD_MAX=200 +READY_PERCENT=10 +FETCH_MAX_WAIT=40
+TESTS += top_random_shared_s1
+TOP_top_random_shared_s1 = fdsp_tb_top
+FILES_top_random_shared_s1 = dv/tb/fdsp_tb.f
+SEED_top_random_shared_s1 = 1
+ARGS_top_random_shared_s1 = +TEST=random_shared
+TESTS += top_random_shared_slow_s2
+TOP_top_random_shared_slow_s2 = fdsp_tb_top
+FILES_top_random_shared_slow_s2 = dv/tb/fdsp_tb.f
+SEED_top_random_shared_slow_s2 = 2
+ARGS_top_random_shared_slow_s2 = +TEST=random_shared $(STRESS_SLOW_DATA)
+TESTS += top_reset_placed_s1
+TOP_top_reset_placed_s1 = fdsp_tb_top
+FILES_top_reset_placed_s1 = dv/tb/fdsp_tb.f
+SEED_top_reset_placed_s1 = 1
+ARGS_top_reset_placed_s1 = +TEST=reset_placed
+TESTS += top_reset_placed_s2
+TOP_top_reset_placed_s2 = fdsp_tb_top
+FILES_top_reset_placed_s2 = dv/tb/fdsp_tb.f
+SEED_top_reset_placed_s2 = 2
+ARGS_top_reset_placed_s2 = +TEST=reset_placed
+TESTS += top_irq_m_chain_s1
+TOP_top_irq_m_chain_s1 = fdsp_tb_top
+FILES_top_irq_m_chain_s1 = dv/tb/fdsp_tb.f
+SEED_top_irq_m_chain_s1 = 1
+ARGS_top_irq_m_chain_s1 = +TEST=irq_m_chain
+TESTS += top_irq_illegal_random_s1
+TOP_top_irq_illegal_random_s1 = fdsp_tb_top
+FILES_top_irq_illegal_random_s1 = dv/tb/fdsp_tb.f
+SEED_top_irq_illegal_random_s1 = 1
+ARGS_top_irq_illegal_random_s1 = +TEST=irq_illegal_random
+TESTS += top_random_fp_circular_slow_s1
+TOP_top_random_fp_circular_slow_s1 = fdsp_tb_top
+FILES_top_random_fp_circular_slow_s1 = dv/tb/fdsp_tb.f
+SEED_top_random_fp_circular_slow_s1 = 1
+ARGS_top_random_fp_circular_slow_s1 = +TEST=random_fp_circular $(STRESS_SLOW_DATA)
+TESTS += top_random_legal_m_max_wait_s1
+TOP_top_random_legal_m_max_wait_s1 = fdsp_tb_top
+FILES_top_random_legal_m_max_wait_s1 = dv/tb/fdsp_tb.f
+SEED_top_random_legal_m_max_wait_s1 = 1
+ARGS_top_random_legal_m_max_wait_s1 = +TEST=random_legal_m $(STRESS_MAX_WAIT)
+TESTS += top_random_legal_branches_s1
+TOP_top_random_legal_branches_s1 = fdsp_tb_top
+FILES_top_random_legal_branches_s1 = dv/tb/fdsp_tb.f
+SEED_top_random_legal_branches_s1 = 1
+ARGS_top_random_legal_branches_s1 = +TEST=random_legal +BRANCH_PERCENT=40
+TESTS += top_irq_random_mixed_zero_wait_s2017
+TOP_top_irq_random_mixed_zero_wait_s2017 = fdsp_tb_top
+FILES_top_irq_random_mixed_zero_wait_s2017 = dv/tb/fdsp_tb.f
+SEED_top_irq_random_mixed_zero_wait_s2017 = 2017
+ARGS_top_irq_random_mixed_zero_wait_s2017 = +TEST=irq_random_mixed +FETCH_WAIT=zero +DATA_WAIT=zero
+
+# Undefined MVC writes, from a long-run seed and directed
+TESTS += top_random_illegal_s1000
+TOP_top_random_illegal_s1000 = fdsp_tb_top
+FILES_top_random_illegal_s1000 = dv/tb/fdsp_tb.f
+SEED_top_random_illegal_s1000 = 1000
+ARGS_top_random_illegal_s1000 = +TEST=random_illegal
+TESTS += top_mvc_undefined
+TOP_top_mvc_undefined = fdsp_tb_top
+FILES_top_mvc_undefined = dv/tb/fdsp_tb.f
+ARGS_top_mvc_undefined = +TEST=mvc_undefined

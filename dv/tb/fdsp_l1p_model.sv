@@ -25,6 +25,7 @@ module fdsp_l1p_model
   fdsp_rng rng;
   wait_profile_e profile = WAIT_ZERO;
   int ready_percent = 60;
+  int max_wait = MAX_WAIT;
   int min_wait = 0;
   bit ready_in_reset = 1'b1;
 
@@ -71,6 +72,11 @@ module fdsp_l1p_model
   task automatic configure(input int unsigned seed, input wait_profile_e wait_profile);
     rng = new(seed ^ 32'h1F0_0001);
     profile = wait_profile;
+
+    // Take the longest response wait from plusargs
+    void'($value$plusargs("FETCH_MAX_WAIT=%d", max_wait));
+    if (profile != WAIT_ZERO && max_wait != MAX_WAIT)
+      $display("l1p: responses after up to %0d cycles", max_wait);
   endtask
 
   // Load and read the image
@@ -104,7 +110,7 @@ module fdsp_l1p_model
       0, 1, 2, 3: delay = 0;
       4, 5, 6: delay = 1;
       7, 8: delay = rng.range(2, 3);
-      default: delay = rng.range(4, MAX_WAIT);
+      default: delay = rng.range(4, max_wait);
     endcase
     return delay < min_wait ? min_wait : delay;
   endfunction
