@@ -18,7 +18,7 @@ SIMULATORS := sim verilator
 SOURCES := $(shell find rtl dv -type f \( -name '*.sv' -o -name '*.svh' -o -name '*.f' -o -name '*.vlt' \))
 
 VERILATOR_BUILD_FLAGS := --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique -j $(JOBS)
-VERILATOR_ERROR_RE := ^%(Error|Fatal)
+VERILATOR_ERROR_RE := ^(\[[0-9]+\] )?%(Error|Fatal)
 PASS_RE := ^PASS
 
 include tools/tools.mk
