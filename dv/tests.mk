@@ -841,3 +841,18 @@ TESTS += top_mvc_undefined
 TOP_top_mvc_undefined = fdsp_tb_top
 FILES_top_mvc_undefined = dv/tb/fdsp_tb.f
 ARGS_top_mvc_undefined = +TEST=mvc_undefined
+
+# Random branches to any packet start, with fixed seeds
+TESTS += top_random_flow_s1 top_random_flow_s2 top_random_flow_zero_wait_s3
+TOP_top_random_flow_s1 = fdsp_tb_top
+FILES_top_random_flow_s1 = dv/tb/fdsp_tb.f
+SEED_top_random_flow_s1 = 1
+ARGS_top_random_flow_s1 = +TEST=random_flow
+TOP_top_random_flow_s2 = fdsp_tb_top
+FILES_top_random_flow_s2 = dv/tb/fdsp_tb.f
+SEED_top_random_flow_s2 = 2
+ARGS_top_random_flow_s2 = +TEST=random_flow
+TOP_top_random_flow_zero_wait_s3 = fdsp_tb_top
+FILES_top_random_flow_zero_wait_s3 = dv/tb/fdsp_tb.f
+SEED_top_random_flow_zero_wait_s3 = 3
+ARGS_top_random_flow_zero_wait_s3 = +TEST=random_flow +FETCH_WAIT=zero +DATA_WAIT=zero

@@ -56,6 +56,29 @@ class fdsp_rand_gen;
   int nop_lengths[$];
   bit [31:0] branch_addrs[$];
 
+  // Option: branch targets at any execute packet start, backward and forward. Each
+  // latency has its own registers (latency 1 in 0-7, 4 in 8-15, 5 in 16-19), so no
+  // path can land two writes on one register in a cycle. Backward branches and the
+  // decrement beside them are predicated on B2, so at most fuel of them are taken.
+  bit free_branches = 0;
+  int backward_percent = 30;
+  int backward_distance = 48;
+  int forward_distance = 40;
+  int fuel = 24;
+  localparam int FUEL_REGISTER = 2;
+  bit [31:0] packet_starts[$];
+  bit next_starts = 1;
+  string forward_names[$];
+  int forward_index[$];
+  int slot_jump;
+  int forward_count = 0;
+  int backward_count = 0;
+  int header_branch_count = 0;
+  bit header_starts[bit [31:0]];
+  bit span_starts[bit [31:0]];
+  int header_target_count = 0;
+  int span_target_count = 0;
+
   // Per-packet state
   bit packet_writes[int][longint];
   bit cross_used[2];
@@ -82,6 +105,9 @@ class fdsp_rand_gen;
     void'($value$plusargs("NOP_PERCENT=%d", nop_percent));
     void'($value$plusargs("CHAIN_PERCENT=%d", chain_percent));
     void'($value$plusargs("SHARED_PERCENT=%d", shared_percent));
+    void'($value$plusargs("FREE_BRANCHES=%d", free_branches));
+    void'($value$plusargs("BACKWARD_PERCENT=%d", backward_percent));
+    void'($value$plusargs("FUEL=%d", fuel));
   endfunction
 
   // Set up the base and offset registers and fill the window
@@ -94,6 +120,7 @@ class fdsp_rand_gen;
     test.constant_pair(OFFSET_REGISTER, 32'(offset_value), OFFSET_REGISTER, 32'(offset_value));
     for (int register_number = 0; register_number < WRITABLE; register_number++)
     test.constant_pair(register_number, rng.next(), register_number, rng.next());
+    if (free_branches) test.constant(U_S2, FUEL_REGISTER, 32'(fuel));
   endfunction
 
   function int register_id(int side, int register_number);
@@ -109,6 +136,7 @@ class fdsp_rand_gen;
       if (busy.exists(id) && busy[id].exists(land)) return 0;
       if (packet_writes.exists(id) && packet_writes[id].exists(land)) return 0;
       if (latency == 1 && guard.exists(id) && guard[id].exists(cycle)) return 0;
+      if (free_branches && id == register_id(1, FUEL_REGISTER)) return 0;
     end
     for (int index = 0; index < count; index++)
     packet_writes[register_id(side, register_number+index)][land] = 1;
@@ -126,6 +154,16 @@ class fdsp_rand_gen;
     if (use_circular && register_number >= CIRCULAR_FIRST && register_number < CIRCULAR_FIRST + 4)
       register_number += 8;
     return register_number;
+  endfunction
+
+  // With free branch targets the register range follows the latency
+  function int writable_at(int count, int latency);
+    int low;
+    int register_number;
+    if (!free_branches) return writable(count);
+    low = latency == 1 ? 0 : latency == 4 ? 8 : 16;
+    register_number = low + rng.range(0, (latency == 5 ? 4 : 8) - count);
+    return register_number - register_number % count;
   endfunction
 
   function int aligned(int count);
@@ -158,7 +196,7 @@ class fdsp_rand_gen;
         fpcr_written = 1;
         w = mvc_to(u, CTL_FPCR, any_register(), take_cross(side), cond);
       end else begin
-        dst = writable(1);
+        dst = writable_at(1, 1);
         if (!claim(side, dst, 1, 1)) return 0;
         w = mvc_from(u, CTL_FPCR, dst, cond);
       end
@@ -167,12 +205,12 @@ class fdsp_rand_gen;
     end
     x = take_cross(side);
     if (choice <= 2) begin
-      dst = writable(2);
+      dst = writable_at(2, 4);
       if (!claim(side, dst, 2, 4)) return 0;
       if (choice == 2) w = fsub2(u, aligned(2), aligned(2), dst, x, cond);
       else w = fadd2(u, aligned(2), aligned(2), dst, x, cond);
     end else begin
-      dst = writable(1);
+      dst = writable_at(1, 4);
       if (!claim(side, dst, 1, 4)) return 0;
       if (choice == 3) w = intsp(u, any_register(), dst, x, cond);
       else w = spint(u, any_register(), dst, x, cond);
@@ -256,7 +294,7 @@ class fdsp_rand_gen;
         w = mvc_to(u, CTL_LMR, any_register(), take_cross(side), cond);
         return 1;
       end
-      dst = writable(1);
+      dst = writable_at(1, 1);
       if (!claim(side, dst, 1, 1)) return 0;
       case (choice)
         0: w = mvk(u, rng.range(0, 65535), dst, cond);
@@ -268,31 +306,31 @@ class fdsp_rand_gen;
     x = take_cross(side);
     case (kind)
       0, 1, 2: begin
-        dst = writable(1);
+        dst = writable_at(1, 1);
         if (!claim(side, dst, 1, 1)) return 0;
         op = scalar_ops[rng.range(0, scalar_ops.size()-1)];
         w  = rr(op, u, any_register(), any_register(), dst, x, cond);
       end
       3, 4: begin
-        dst = writable(1);
+        dst = writable_at(1, 1);
         if (!claim(side, dst, 1, 1)) return 0;
         op = k_ops[rng.range(0, k_ops.size()-1)];
         w  = rk(op, u, rng.range(-16, 15), any_register(), dst, x, cond);
       end
       5, 6: begin
-        dst = writable(2);
+        dst = writable_at(2, 1);
         if (!claim(side, dst, 2, 1)) return 0;
         op = lane_ops[rng.range(0, lane_ops.size()-1)];
         w  = lane(op, width, u, aligned(2), aligned(2), dst, x, cond);
       end
       7: begin
-        dst = writable(2);
+        dst = writable_at(2, 1);
         if (!claim(side, dst, 2, 1)) return 0;
         op = shift_ops[rng.range(0, shift_ops.size()-1)];
         w  = lane(op, width, u, any_register(), aligned(2), dst, x, cond);
       end
       default: begin
-        dst = writable(2);
+        dst = writable_at(2, 1);
         if (!claim(side, dst, 2, 1)) return 0;
         if (rng.chance(50))
           w = rr(pack_ops[rng.range(0, 3)], u, aligned(2), aligned(2), dst, x, cond);
@@ -320,7 +358,7 @@ class fdsp_rand_gen;
     int op;
 
     if (rng.chance(30)) begin
-      dst = writable(1);
+      dst = writable_at(1, 1);
       if (!claim(side, dst, 1, 1)) return 0;
       op = ops[rng.range(0, 4)];
       w = rr(
@@ -389,7 +427,7 @@ class fdsp_rand_gen;
           cond
       );
     end else begin
-      dst = writable(count);
+      dst = writable_at(count, 5);
       if (!claim(side, dst, count, 5)) return 0;
       w = ld(typ, mode, u, mode == AM_REG ? OFFSET_REGISTER : offset, BASE_FIRST + base, dst, cond);
     end
@@ -482,7 +520,7 @@ class fdsp_rand_gen;
           cond
       );
     end else begin
-      dst = writable(count);
+      dst = writable_at(count, 5);
       if (!claim(side, dst, count, 5)) return 0;
       w = ld(typ, mode, u, mode < AM_CST ? OFFSET_REGISTER : offset, base, dst, cond);
     end
@@ -511,6 +549,7 @@ class fdsp_rand_gen;
 
   // Base registers A4-A7 and B4-B7 away from the window edges, then a first AMR
   function void setup_circular(fdsp_test test);
+    if (free_branches) $fatal(1, "fdsp_rand_gen: free branch targets do not support circular accesses");
     for (int slot = 0; slot < 4; slot++) begin
       circular_base[0][slot] = WINDOW + 32'(rng.range(512, WINDOW_BYTES - 512));
       circular_base[1][slot] = WINDOW + 32'(rng.range(512, WINDOW_BYTES - 512));
@@ -584,7 +623,7 @@ class fdsp_rand_gen;
     end
 
     accumulating = op == OPC_DOTP4A || op == OPC_FIRS4A || op == OPC_CMATMPYA;
-    dst = writable(dst_count);
+    dst = writable_at(dst_count, 4);
     if (!claim(side, dst, dst_count, 4)) return 0;
 
     // The FIR window is a whole quad, too wide for the cross path
@@ -620,6 +659,7 @@ class fdsp_rand_gen;
     int used = 0;
     string name;
     place_label();
+    plain_start();
     cross_used = '{0, 0};
     memory_used = '{0, 0};
     memory_store = '{0, 0};
@@ -636,7 +676,13 @@ class fdsp_rand_gen;
     end
 
     // A branch to the packet after its delay slots gives the same order taken or not
-    if (rng.chance(branch_percent)) begin
+    if (free_branches) begin
+      if (rng.chance(branch_percent)) begin
+        free_branch(unit_list);
+        used += branch_in_packet ? 1 : 0;
+        used += unit_list[3] < 0 ? 1 : 0;
+      end
+    end else if (rng.chance(branch_percent)) begin
       int u = rng.chance(50) ? U_S1 : U_S2;
       name = $sformatf("%s_%0d", prefix, label_count++);
       labels_at[cycle+6] = name;
@@ -674,6 +720,59 @@ class fdsp_rand_gen;
     advance(1);
   endfunction
 
+  // Record a plain packet as a branch target
+  function void plain_start();
+    if (!free_branches) return;
+    packet_starts.push_back(prog.here());
+    next_starts = 1;
+  endfunction
+
+  // Forward branch to the packet start distance starts after the current one
+  function string forward_target(int distance);
+    string name = $sformatf("%s_f%0d", prefix, forward_count++);
+    forward_names.push_back(name);
+    forward_index.push_back(packet_starts.size() - 1 + distance);
+    return name;
+  endfunction
+
+  // Branch of a plain packet. A backward branch takes .L2 for the fuel decrement.
+  function void free_branch(ref int unit_list[6]);
+    int u = rng.chance(50) ? U_S1 : U_S2;
+    string name;
+    int last = packet_starts.size() - 1;
+    if (rng.chance(backward_percent)) begin
+      int first = last > backward_distance ? last - backward_distance : 0;
+      name = $sformatf("%s_b%0d", prefix, backward_count++);
+      count_target(packet_starts[rng.range(first, last)], name);
+      prog.add_b(u, name, C_B2);
+      prog.add(rk(OPC_ADDK, U_L2, -1, FUEL_REGISTER, FUEL_REGISTER, 1'b0, C_B2));
+      unit_list[3] = -1;
+    end else begin
+      name = forward_target(rng.range(1, forward_distance));
+      prog.add_b(u, name, predicate());
+    end
+    unit_list[u == U_S1 ? 1 : 4] = -1;
+    branch_in_packet = 1;
+  endfunction
+
+  // Place a target label and count its kind
+  function void count_target(bit [31:0] address, string name);
+    prog.label_at(name, address);
+    if (header_starts.exists(address)) header_target_count++;
+    if (span_starts.exists(address)) span_target_count++;
+  endfunction
+
+  // Resolve the forward branches, clipped to the last recorded start
+  function void resolve_targets();
+    int last = packet_starts.size() - 1;
+    foreach (forward_names[index])
+      count_target(packet_starts[forward_index[index] < last ? forward_index[index] : last],
+                   forward_names[index]);
+    forward_names.delete();
+    forward_index.delete();
+    packet_starts.delete();
+  endfunction
+
   // -------------------------------------------------------------------------
   // Fetch packets with a header
   // -------------------------------------------------------------------------
@@ -683,6 +782,7 @@ class fdsp_rand_gen;
     bit compact;
     word_t w;
     bit p;
+    int jump;
   } slot_t;
 
   bit hibank;
@@ -754,6 +854,12 @@ class fdsp_rand_gen;
     int u;
     if (use_circular && ra >= CIRCULAR_FIRST && ra < CIRCULAR_FIRST + 4) ra += 8;
 
+    // Keep latency-1 writes in 0-7 with free branch targets
+    if (free_branches && form < 6) begin
+      if (hibank) return 0;
+      ra = ra % 8;
+    end
+
     // NOP of one to four cycles
     if (form == 7) begin
       if (nop_taken) return 0;
@@ -785,6 +891,7 @@ class fdsp_rand_gen;
   // 32-bit instruction for a free unit, or a one-cycle NOP
   function bit word_instruction(output word_t w);
     int u = rng.range(0, 8);
+    slot_jump = 0;
     if (u == 8) begin
       if (nop_taken) return 0;
       nop_taken = 1;
@@ -792,6 +899,16 @@ class fdsp_rand_gen;
       return 1;
     end
     if (unit_taken[u]) return 0;
+
+    // Forward branch on a free .S unit
+    if (free_branches && u % 4 == 1 && !branch_in_packet && rng.chance(2 * branch_percent)) begin
+      w = bdisp(u, 0, predicate());
+      slot_jump = rng.range(1, forward_distance);
+      branch_in_packet = 1;
+      unit_taken[u] = 1;
+      header_branch_count++;
+      return 1;
+    end
     if (u % 4 == 2) begin
       if (!use_m || !m_instruction(u, w)) return 0;
     end else if (u % 4 == 3) begin
@@ -816,6 +933,7 @@ class fdsp_rand_gen;
     slot.compact = compact;
     slot.w = w;
     slot.p = 1;
+    slot.jump = compact ? 0 : slot_jump;
     if (compact) compact_count++;
     else instruction_count++;
     open_slots++;
@@ -828,6 +946,7 @@ class fdsp_rand_gen;
     slot.compact = compact;
     slot.w = compact ? {16'h0, c_nop(1)} : nop(1);
     slot.p = 1;
+    slot.jump = 0;
     open_slots++;
   endfunction
 
@@ -839,6 +958,7 @@ class fdsp_rand_gen;
     slot_t slot;
     bit compact;
     int index;
+    bit [31:0] address;
     if (open_slots == 0) begin_packet();
     hibank = rng.chance(50);
     prog.fp_begin(hibank);
@@ -878,22 +998,38 @@ class fdsp_rand_gen;
     index = 0;
     for (int word = 0; word < 7; word++) begin
       if (layout[word]) begin
-        void'(prog.fp_pair(slots[index].w[15:0], slots[index].p, slots[index+1].w[15:0],
-                           slots[index+1].p));
+        address = prog.fp_pair(slots[index].w[15:0], slots[index].p, slots[index+1].w[15:0],
+                               slots[index+1].p);
+        header_start_at(slots[index], address);
+        header_start_at(slots[index+1], address + 2);
         index += 2;
       end else begin
-        void'(prog.fp_word({slots[index].w[31:1], slots[index].p}));
+        address = prog.fp_word({slots[index].w[31:1], slots[index].p});
+        header_start_at(slots[index], address);
         index++;
       end
     end
+    if (free_branches && slots[$].p) span_starts[packet_starts[$]] = 1;
     prog.fp_end();
     header_count++;
+  endfunction
+
+  // Record a slot of a header packet as a branch target, and its branch
+  function void header_start_at(slot_t slot, bit [31:0] address);
+    if (!free_branches) return;
+    if (next_starts) begin
+      packet_starts.push_back(address);
+      header_starts[address] = 1;
+    end
+    next_starts = !slot.p;
+    if (slot.jump > 0) prog.fixups.push_back('{address, forward_target(slot.jump), 0});
   endfunction
 
   // Header packets start where no branch is in flight and at a fetch packet boundary
   function void header_start();
     while (cycle <= branch_until || prog.here() % 32 != 0) begin
       place_label();
+      plain_start();
       void'(prog.pkt(nop(1)));
       advance(1);
     end
@@ -901,6 +1037,14 @@ class fdsp_rand_gen;
 
   // Let every write land and every branch finish
   function void drain();
+    if (free_branches) begin
+      for (int index = 0; index < 6; index++) begin
+        plain_start();
+        void'(prog.pkt(nop(1)));
+        advance(1);
+      end
+      resolve_targets();
+    end
     while (cycle <= branch_until) begin
       place_label();
       void'(prog.pkt(nop(1)));

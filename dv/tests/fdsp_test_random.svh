@@ -20,6 +20,58 @@ class random_legal_test extends fdsp_test;
   endfunction
 endclass
 
+// Random legal packets and header packets with branches to any packet start: loops,
+// skips, targets inside compact code and in packets that span two fetch packets
+class random_flow_test extends fdsp_test;
+  int packets = 600;
+
+  function new(string test_name, int unsigned test_seed);
+    super.new(test_name, test_seed);
+    void'($value$plusargs("PACKETS=%d", packets));
+  endfunction
+
+  virtual function void build();
+    fdsp_rand_gen generator;
+    int header_runs = 0;
+    longint unsigned bound;
+    generator = new(rng, prog, "flow");
+    generator.free_branches = 1;
+    generator.use_m = 1;
+    generator.use_fp = 1;
+    if (!$test$plusargs("BRANCH_PERCENT")) generator.branch_percent = 20;
+    if (!$test$plusargs("BACKWARD_PERCENT")) generator.backward_percent = 40;
+    prologue();
+    generator.setup(this);
+
+    // Plain packets and runs of header packets, some chained into the next
+    for (int index = 0; index < packets; ) begin
+      if (rng.chance(15)) begin
+        int run = rng.range(1, 3);
+        generator.header_start();
+        for (int count = 0; count < run; count++)
+        generator.header_packet(rng.range(1, 127), count < run - 1 && rng.chance(50));
+        header_runs++;
+        index += 4 * run;
+      end else begin
+        generator.packet();
+        index++;
+      end
+    end
+    generator.drain();
+
+    // Size the watchdog from the packets that can run: every taken backward branch
+    // repeats at most its distance and its delay slots
+    bound = 64 * (packets + generator.fuel * (generator.backward_distance + 6));
+    if (!$test$plusargs("MAX_CYCLES")) max_cycles = bound;
+    $display("[%s] %0d header packets in %0d runs, %0d forward and %0d backward branches (%0d in header packets), fuel %0d, watchdog %0d cycles",
+             name, generator.header_count, header_runs, generator.forward_count,
+             generator.backward_count, generator.header_branch_count, generator.fuel, max_cycles);
+    $display("[%s] targets: %0d in header packets, %0d at packets that span two fetch packets",
+             name, generator.header_target_count, generator.span_target_count);
+    epilogue();
+  endfunction
+endclass
+
 // Random illegal packets of every cause between random legal ones
 class random_illegal_test extends fdsp_test;
   int blocks = 40;

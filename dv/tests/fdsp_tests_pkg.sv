@@ -386,6 +386,10 @@ package fdsp_tests_pkg;
         random_legal_test created = new(name, seed);
         test = created;
       end
+      "random_flow": begin
+        random_flow_test created = new(name, seed);
+        test = created;
+      end
       "random_illegal": begin
         random_illegal_test created = new(name, seed);
         test = created;

@@ -103,6 +103,14 @@ random profile from `+GRANT_A_PERCENT`, `+GRANT_B_PERCENT`, `+STALL_PERCENT`, `+
 `+FETCH_MAX_WAIT`. A random program must stay below about 1,500 packets, because main then
 reaches the exception handler at 0x7000, and the program builder stops the run.
 
+By default the generator branches only to the packet right after the delay slots. With
+`+FREE_BRANCHES=1` it branches forward to any later execute packet and backward to any of the
+last 48, inside header packets and into packets that span two fetch packets as well. Backward
+branches are predicated on B2, which starts at `+FUEL` (24) and is decremented beside each of
+them, so at most that many are taken. `+BACKWARD_PERCENT` sets their share of the branches. The
+`random_flow` test turns the option on and mixes plain and header packets. Circular accesses
+cannot be combined with it.
+
 The RTL is in `rtl/` (`rtl/fdsp_cluster.f` is the shipped file list and `rtl/fdsp_checkers.f`
 adds the bound checker modules). The testbench is in `dv/`: memory models, the instruction-set
 reference model and the bound monitor in `dv/tb/`, test programs in `dv/tests/`, unit testbenches
