@@ -61,7 +61,7 @@ class random_flow_test extends fdsp_test;
 
     // Size the watchdog from the packets that can run: every taken backward branch
     // repeats at most its distance and its delay slots
-    bound = 64 * (packets + generator.fuel * (generator.backward_distance + 6));
+    bound = 64 * longint'(packets + generator.fuel * (generator.backward_distance + 6));
     if (!$test$plusargs("MAX_CYCLES")) max_cycles = bound;
     $display("[%s] %0d header packets in %0d runs, %0d forward and %0d backward branches (%0d in header packets), fuel %0d, watchdog %0d cycles",
              name, generator.header_count, header_runs, generator.forward_count,
