@@ -889,13 +889,13 @@ module fdsp_ctrl_tb;
         end
         model_flags();
         issue_cycle++;
-      end
 
-      // The internal-error bit is sticky in stall cycles too, after any MVC of the cycle
-      for (int side = 0; side < 2; side++) begin
-        if (rf_internal_error[side]) begin
-          ierr_cycles[side]++;
-          m_efr[EFR_IERR] = 1'b1;
+        // Join the internal-error flag after any MVC of the cycle
+        for (int side = 0; side < 2; side++) begin
+          if (rf_internal_error[side]) begin
+            ierr_cycles[side]++;
+            m_efr[EFR_IERR] = 1'b1;
+          end
         end
       end
       m_regs_view <= m_regs;
