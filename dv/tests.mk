@@ -856,3 +856,12 @@ TOP_top_random_flow_zero_wait_s3 = fdsp_tb_top
 FILES_top_random_flow_zero_wait_s3 = dv/tb/fdsp_tb.f
 SEED_top_random_flow_zero_wait_s3 = 3
 ARGS_top_random_flow_zero_wait_s3 = +TEST=random_flow +FETCH_WAIT=zero +DATA_WAIT=zero
+TESTS += top_random_flow_loops_s4 top_random_layouts_free_s5
+TOP_top_random_flow_loops_s4 = fdsp_tb_top
+FILES_top_random_flow_loops_s4 = dv/tb/fdsp_tb.f
+SEED_top_random_flow_loops_s4 = 4
+ARGS_top_random_flow_loops_s4 = +TEST=random_flow +BACKWARD_PERCENT=80 +FUEL=60 +BRANCH_PERCENT=40
+TOP_top_random_layouts_free_s5 = fdsp_tb_top
+FILES_top_random_layouts_free_s5 = dv/tb/fdsp_tb.f
+SEED_top_random_layouts_free_s5 = 5
+ARGS_top_random_layouts_free_s5 = +TEST=random_layouts +FREE_BRANCHES=1 +BRANCH_PERCENT=20

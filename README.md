@@ -104,12 +104,12 @@ random profile from `+GRANT_A_PERCENT`, `+GRANT_B_PERCENT`, `+STALL_PERCENT`, `+
 reaches the exception handler at 0x7000, and the program builder stops the run.
 
 By default the generator branches only to the packet right after the delay slots. With
-`+FREE_BRANCHES=1` it branches forward to any later execute packet and backward to any of the
-last 48, inside header packets and into packets that span two fetch packets as well. Backward
-branches are predicated on B2, which starts at `+FUEL` (24) and is decremented beside each of
-them, so at most that many are taken. `+BACKWARD_PERCENT` sets their share of the branches. The
-`random_flow` test turns the option on and mixes plain and header packets. Circular accesses
-cannot be combined with it.
+`+FREE_BRANCHES=1` it branches forward to any of the next 40 execute packets and backward to its
+own packet or any of the 48 before it, including packets in header fetch packets and packets that
+span two fetch packets. Backward branches are predicated on B2, which starts at `+FUEL` (24) and
+is decremented in the same packet, so at most that many are taken. `+BACKWARD_PERCENT` sets their
+share of the branches. The `random_flow` test turns the option on and mixes plain and header
+packets. Circular accesses cannot be combined with it.
 
 The RTL is in `rtl/` (`rtl/fdsp_cluster.f` is the shipped file list and `rtl/fdsp_checkers.f`
 adds the bound checker modules). The testbench is in `dv/`: memory models, the instruction-set
