@@ -727,7 +727,7 @@ class fdsp_rand_gen;
     next_starts = 1;
   endfunction
 
-  // Forward branch to the packet start distance starts after the current one
+  // Name a forward target, distance packet starts after the current one
   function string forward_target(int distance);
     string name = $sformatf("%s_f%0d", prefix, forward_count++);
     forward_names.push_back(name);
