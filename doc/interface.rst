@@ -1353,7 +1353,7 @@ Where requests meet
    * - Case
      - Outcome
    * - Loads and stores of one packet on ports A and B, overlapping bytes, one a store
-     - Order free; the outcome is undefined
+     - The two transfers granted in one cycle take effect in either order, each as a whole. Transfers granted in different cycles follow the next row
    * - Accesses granted in different cycles, either port
      - Take effect in grant order
    * - Accesses of one side
