@@ -841,3 +841,65 @@ TESTS += top_mvc_undefined
 TOP_top_mvc_undefined = fdsp_tb_top
 FILES_top_mvc_undefined = dv/tb/fdsp_tb.f
 ARGS_top_mvc_undefined = +TEST=mvc_undefined
+
+# Release review: resets inside handlers, edges during exception entry, A and B accesses
+# that meet in one packet, load data in E5
+TESTS += top_reset_handlers_s1 top_reset_handlers_s2 top_reset_handlers_zero_wait
+TESTS += top_reset_handlers_slow_grant
+TOP_top_reset_handlers_s1 = fdsp_tb_top
+FILES_top_reset_handlers_s1 = dv/tb/fdsp_tb.f
+SEED_top_reset_handlers_s1 = 1
+ARGS_top_reset_handlers_s1 = +TEST=reset_handlers
+TOP_top_reset_handlers_s2 = fdsp_tb_top
+FILES_top_reset_handlers_s2 = dv/tb/fdsp_tb.f
+SEED_top_reset_handlers_s2 = 2
+ARGS_top_reset_handlers_s2 = +TEST=reset_handlers
+TOP_top_reset_handlers_zero_wait = fdsp_tb_top
+FILES_top_reset_handlers_zero_wait = dv/tb/fdsp_tb.f
+SEED_top_reset_handlers_zero_wait = 3
+ARGS_top_reset_handlers_zero_wait = +TEST=reset_handlers +FETCH_WAIT=zero +DATA_WAIT=zero
+TOP_top_reset_handlers_slow_grant = fdsp_tb_top
+FILES_top_reset_handlers_slow_grant = dv/tb/fdsp_tb.f
+SEED_top_reset_handlers_slow_grant = 4
+ARGS_top_reset_handlers_slow_grant = +TEST=reset_handlers +reset_edge_transfers +GRANT_A_PERCENT=25 +GRANT_B_PERCENT=25
+TESTS += top_exc_entry_edges_zero_wait top_exc_entry_edges_s1
+TOP_top_exc_entry_edges_zero_wait = fdsp_tb_top
+FILES_top_exc_entry_edges_zero_wait = dv/tb/fdsp_tb.f
+ARGS_top_exc_entry_edges_zero_wait = +TEST=exc_entry_edges +FETCH_WAIT=zero +DATA_WAIT=zero
+TOP_top_exc_entry_edges_s1 = fdsp_tb_top
+FILES_top_exc_entry_edges_s1 = dv/tb/fdsp_tb.f
+SEED_top_exc_entry_edges_s1 = 1
+ARGS_top_exc_entry_edges_s1 = +TEST=exc_entry_edges
+TESTS += top_nmi_first_exception top_nmi_first_exception_zero_wait
+TOP_top_nmi_first_exception = fdsp_tb_top
+FILES_top_nmi_first_exception = dv/tb/fdsp_tb.f
+ARGS_top_nmi_first_exception = +TEST=nmi_first_exception
+TOP_top_nmi_first_exception_zero_wait = fdsp_tb_top
+FILES_top_nmi_first_exception_zero_wait = dv/tb/fdsp_tb.f
+ARGS_top_nmi_first_exception_zero_wait = +TEST=nmi_first_exception +FETCH_WAIT=zero +DATA_WAIT=zero
+TESTS += top_port_overlap_zero_wait_s1 top_port_overlap_zero_wait_s2 top_port_overlap_s3
+TOP_top_port_overlap_zero_wait_s1 = fdsp_tb_top
+FILES_top_port_overlap_zero_wait_s1 = dv/tb/fdsp_tb.f
+SEED_top_port_overlap_zero_wait_s1 = 1
+ARGS_top_port_overlap_zero_wait_s1 = +TEST=port_overlap +FETCH_WAIT=zero +DATA_WAIT=zero
+TOP_top_port_overlap_zero_wait_s2 = fdsp_tb_top
+FILES_top_port_overlap_zero_wait_s2 = dv/tb/fdsp_tb.f
+SEED_top_port_overlap_zero_wait_s2 = 2
+ARGS_top_port_overlap_zero_wait_s2 = +TEST=port_overlap +FETCH_WAIT=zero +DATA_WAIT=zero
+TOP_top_port_overlap_s3 = fdsp_tb_top
+FILES_top_port_overlap_s3 = dv/tb/fdsp_tb.f
+SEED_top_port_overlap_s3 = 3
+ARGS_top_port_overlap_s3 = +TEST=port_overlap
+TESTS += top_load_e3 top_load_e4 top_load_e5 top_load_e6
+TOP_top_load_e3 = fdsp_tb_top
+FILES_top_load_e3 = dv/tb/fdsp_tb.f
+ARGS_top_load_e3 = +TEST=load_e5 +DATA_FIXED_WAIT=1
+TOP_top_load_e4 = fdsp_tb_top
+FILES_top_load_e4 = dv/tb/fdsp_tb.f
+ARGS_top_load_e4 = +TEST=load_e5 +DATA_FIXED_WAIT=2
+TOP_top_load_e5 = fdsp_tb_top
+FILES_top_load_e5 = dv/tb/fdsp_tb.f
+ARGS_top_load_e5 = +TEST=load_e5 +DATA_FIXED_WAIT=3
+TOP_top_load_e6 = fdsp_tb_top
+FILES_top_load_e6 = dv/tb/fdsp_tb.f
+ARGS_top_load_e6 = +TEST=load_e5 +DATA_FIXED_WAIT=4

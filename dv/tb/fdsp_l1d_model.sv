@@ -63,6 +63,7 @@ module fdsp_l1d_model
   int grant_percent[PORTS] = '{70, 70};
   int stall_percent = 4;
   int max_response_wait = MAX_RESPONSE_WAIT;
+  int fixed_response_wait = -1;
   int hold_percent = 0;
   int max_hold = 0;
   bit bank_conflicts = 1'b0;
@@ -133,6 +134,10 @@ module fdsp_l1d_model
     void'($value$plusargs("DATA_MAX_WAIT=%d", max_response_wait));
     void'($value$plusargs("GRANT_HOLD_PERCENT=%d", hold_percent));
     void'($value$plusargs("GRANT_HOLD_MAX=%d", max_hold));
+
+    // Return every load's data a fixed number of cycles after its grant cycle
+    if ($value$plusargs("DATA_FIXED_WAIT=%d", fixed_response_wait))
+      $display("l1d: load data %0d cycles after each grant", fixed_response_wait);
     if (profile != WAIT_ZERO && (max_response_wait != MAX_RESPONSE_WAIT || hold_percent != 0))
       $display("l1d: load data after up to %0d cycles, grant holds of up to %0d cycles in %0d%%",
                max_response_wait, max_hold, hold_percent);
@@ -170,6 +175,7 @@ module fdsp_l1d_model
   endfunction
 
   function automatic int draw_response_delay();
+    if (fixed_response_wait >= 0) return fixed_response_wait;
     if (profile == WAIT_ZERO) return 0;
     if (rng.chance(50)) return 0;
     return rng.range(1, max_response_wait);

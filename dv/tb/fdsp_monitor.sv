@@ -111,11 +111,8 @@ module fdsp_monitor
     seen.push_back(w);
   endfunction
 
-  // Compare register writes landing in this cycle
-  function automatic void check_writes();
-    reg_write_t seen[$];
-    reg_write_t expected[$];
-    int found;
+  // Collect the design's register writes of this cycle
+  function automatic void collect_writes(ref reg_write_t seen[$]);
     take_port(seen, write_a_l, 0);
     take_port(seen, write_a_s, 0);
     take_port(seen, write_a_lf, 0);
@@ -130,6 +127,22 @@ module fdsp_monitor
     take_port(seen, write_b_m, 1);
     take_port(seen, write_b_d, 1);
     take_port(seen, write_b_ld, 1);
+  endfunction
+
+  // A load that met a store of the other side in its packet may return either order's
+  // data. Let the model follow the design's choice before the writes land.
+  function automatic void choose_outcomes();
+    reg_write_t seen[$];
+    collect_writes(seen);
+    foreach (seen[i]) model.either_choose(seen[i]);
+  endfunction
+
+  // Compare register writes landing in this cycle
+  function automatic void check_writes();
+    reg_write_t seen[$];
+    reg_write_t expected[$];
+    int found;
+    collect_writes(seen);
     expected = model.landed;
 
     foreach (seen[i]) begin
@@ -301,6 +314,7 @@ module fdsp_monitor
       in_reset = 0;
       if (model != null) begin
         if (stall === 1'b0) begin
+          choose_outcomes();
           model.begin_cycle();
           check_writes();
           check_issue();

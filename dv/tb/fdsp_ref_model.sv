@@ -86,7 +86,26 @@ package fdsp_ref_pkg;
     int reg_num;
     int width;
     bit [127:0] data;
+    bit either;
+    bit [127:0] other;
+    int either_id;
   } reg_write_t;
+
+  // A load of the packet being checked and the bytes it reads
+  typedef struct {
+    int write_index;
+    int side;
+    int size;
+    int typ;
+    bit [31:0] addr[8];
+  } load_access_t;
+
+  // A load in flight that may return either of two values
+  typedef struct {
+    int id;
+    int size;
+    bit [31:0] addr[8];
+  } either_load_t;
 
   // One port transfer of a store
   typedef struct {
@@ -482,6 +501,7 @@ package fdsp_ref_pkg;
       nrp_owner = 0;
       restored_owner = 0;
       load_lands.delete();
+      either_loads.delete();
       edge_flags = 0;
       cycle = 0;
       waiting = 1;
@@ -817,6 +837,17 @@ package fdsp_ref_pkg;
     store_xfer_t fx_stores[2][$];
     bit [31:0] fx_mem_addr[$];
     bit [7:0] fx_mem_byte[$];
+    int fx_mem_side[$];
+    load_access_t fx_load_access[$];
+    either_load_t fx_either[$];
+
+    // Order of A and B accesses of one packet: bytes both sides stored keep the other
+    // side's byte, and loads that may see either outcome wait for the design's choice
+    bit [7:0] free_bytes[bit [31:0]];
+    either_load_t either_loads[$];
+    int either_next_id = 0;
+    int either_issued = 0;
+    int either_other_seen = 0;
     bit fx_satf;
     bit [3:0] fx_fp_flags;
     int fx_nop;
@@ -846,6 +877,9 @@ package fdsp_ref_pkg;
       w.reg_num = num;
       w.width = width;
       w.data = data;
+      w.either = 0;
+      w.other = 0;
+      w.either_id = -1;
       fx_writes.push_back(w);
     endfunction
 
@@ -1044,6 +1078,7 @@ package fdsp_ref_pkg;
         for (int i = 0; i < size; i++) begin
           fx_mem_addr.push_back(wrap(ea, ea + i, mask));
           fx_mem_byte.push_back(data[8*i+:8]);
+          fx_mem_side.push_back(d.side);
         end
         // Port transfers in byte order, so a wrapped access starts at the block end.
         // A wrap starts a second transfer even inside one doubleword (an 8-byte block).
@@ -1066,6 +1101,14 @@ package fdsp_ref_pkg;
         xfer.be = be;
         fx_stores[d.side].push_back(xfer);
       end else begin
+        load_access_t access;
+        access.write_index = fx_writes.size();
+        access.side = d.side;
+        access.size = size;
+        access.typ = typ;
+        foreach (access.addr[i]) access.addr[i] = 0;
+        for (int i = 0; i < size; i++) access.addr[i] = wrap(ea, ea + i, mask);
+        fx_load_access.push_back(access);
         value = 0;
         for (int i = 0; i < size; i++) value[8*i+:8] = dmem.read8(wrap(ea, ea + i, mask));
         case (typ)
@@ -1154,6 +1197,9 @@ package fdsp_ref_pkg;
       fx_stores[1].delete();
       fx_mem_addr.delete();
       fx_mem_byte.delete();
+      fx_mem_side.delete();
+      fx_load_access.delete();
+      fx_either.delete();
       fx_satf = 0;
       fx_fp_flags = 0;
       fx_nop  = 1;
@@ -1163,6 +1209,7 @@ package fdsp_ref_pkg;
       cause   = static_cause();
       if (cause != EXC_NONE) return cause;
       foreach (pkt[i]) if (predicate(pkt[i])) execute(pkt[i]);
+      order_free_loads();
 
       // Write collisions: registers, program counter, control registers
       if (fx_branches.size() > 1) return EXC_COLLISION;
@@ -1212,6 +1259,103 @@ package fdsp_ref_pkg;
       cycle++;
     endfunction
 
+    // The other outcome of each load of this packet: bytes stored by the other side in
+    // the same packet, and bytes that an earlier packet stored from both sides
+    function void order_free_loads();
+      bit [63:0] other;
+      bit [7:0] other_byte;
+      bit found;
+      either_load_t record;
+      foreach (fx_load_access[i]) begin
+        other = 0;
+        for (int b = 0; b < fx_load_access[i].size; b++) begin
+          found = 0;
+          foreach (fx_mem_addr[j]) begin
+            if (fx_mem_side[j] != fx_load_access[i].side && fx_mem_addr[j] == fx_load_access[i].addr[b]) begin
+              other_byte = fx_mem_byte[j];
+              found = 1;
+            end
+          end
+          if (!found && free_bytes.exists(fx_load_access[i].addr[b])) begin
+            other_byte = free_bytes[fx_load_access[i].addr[b]];
+            found = 1;
+          end
+          if (!found) other_byte = dmem.read8(fx_load_access[i].addr[b]);
+          other[8*b+:8] = other_byte;
+        end
+        case (fx_load_access[i].typ)
+          LS_B: other = sext(other[7:0], 8);
+          LS_H: other = sext(other[15:0], 16);
+          default: ;
+        endcase
+        if (128'(other) != fx_writes[fx_load_access[i].write_index].data) begin
+          fx_writes[fx_load_access[i].write_index].either = 1;
+          fx_writes[fx_load_access[i].write_index].other = 128'(other);
+          fx_writes[fx_load_access[i].write_index].either_id = either_next_id;
+          record.id = either_next_id++;
+          record.size = fx_load_access[i].size;
+          record.addr = fx_load_access[i].addr;
+          fx_either.push_back(record);
+        end
+      end
+    endfunction
+
+    // After the packet's bytes are written in slot order, note the other side's byte
+    // wherever both sides stored
+    function void order_free_stores();
+      int last_side;
+      bit found;
+      bit [7:0] other_byte;
+      foreach (fx_mem_addr[i]) if (free_bytes.exists(fx_mem_addr[i])) free_bytes.delete(fx_mem_addr[i]);
+      foreach (fx_mem_addr[i]) begin
+        last_side = -1;
+        foreach (fx_mem_addr[j]) if (fx_mem_addr[j] == fx_mem_addr[i]) last_side = fx_mem_side[j];
+        found = 0;
+        foreach (fx_mem_addr[j]) begin
+          if (fx_mem_addr[j] == fx_mem_addr[i] && fx_mem_side[j] != last_side) begin
+            other_byte = fx_mem_byte[j];
+            found = 1;
+          end
+        end
+        if (found) free_bytes[fx_mem_addr[i]] = other_byte;
+      end
+    endfunction
+
+    // The design's write seen lands a load that may return either outcome. Follow the
+    // design's choice, and let bytes left to either order take the outcome the memory chose.
+    function void either_choose(reg_write_t seen);
+      bit [127:0] mask;
+      bit took_other;
+      int index;
+      bit [31:0] addr;
+      mask = seen.width == WIDTH_32 ? 128'hFFFF_FFFF :
+          seen.width == WIDTH_64 ? 128'hFFFF_FFFF_FFFF_FFFF : '1;
+      foreach (pending[i]) begin
+        if (pending[i].land != cycle || !pending[i].either || pending[i].side != seen.side ||
+            pending[i].reg_num != seen.reg_num || pending[i].width != seen.width)
+          continue;
+        took_other = (pending[i].data & mask) != (seen.data & mask) &&
+            (pending[i].other & mask) == (seen.data & mask);
+        index = -1;
+        foreach (either_loads[j]) if (either_loads[j].id == pending[i].either_id) index = j;
+        if (index >= 0) begin
+          for (int b = 0; b < either_loads[index].size; b++) begin
+            addr = either_loads[index].addr[b];
+            if (free_bytes.exists(addr)) begin
+              if (took_other) dmem.write8(addr, free_bytes[addr]);
+              free_bytes.delete(addr);
+            end
+          end
+          either_loads.delete(index);
+        end
+        if (took_other) begin
+          pending[i].data = pending[i].other;
+          either_other_seen++;
+        end
+        pending[i].either = 0;
+      end
+    endfunction
+
     function void commit();
       foreach (fx_writes[i]) pending.push_back(fx_writes[i]);
       foreach (fx_ctl[i]) pending_ctl.push_back(fx_ctl[i]);
@@ -1228,6 +1372,9 @@ package fdsp_ref_pkg;
         end
       end
       foreach (fx_mem_addr[i]) dmem.write8(fx_mem_addr[i], fx_mem_byte[i]);
+      order_free_stores();
+      foreach (fx_either[i]) either_loads.push_back(fx_either[i]);
+      either_issued += fx_either.size();
       for (int i = 0; i < fx_stores[0].size(); i++) stores[0].push_back(fx_stores[0][i]);
       for (int i = 0; i < fx_stores[1].size(); i++) stores[1].push_back(fx_stores[1][i]);
       if (fx_satf) pending_hw.push_back('{cycle + 1, CTL_LMR, 32'h2});

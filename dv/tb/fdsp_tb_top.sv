@@ -380,7 +380,21 @@ module fdsp_tb_top;
         repeat (reset_delay) @(negedge clk);
         $display("[%s] reset %0d clocks after the packet at %h issued, at cycle %0d", test_name,
                  reset_delay, test.reset_triggers[0].addr, cycle);
+        if (irq_test != null) begin
+          fork
+            begin
+              @(negedge clk);
+              for (int line = 0; line <= NUM_IRQ; line++)
+              u_irq.set_line(line, irq_test.reset_levels[line]);
+            end
+          join_none
+        end
         apply_reset(1);
+
+        // Drive the release levels in the first cycle after reset, as at the first reset
+        if (irq_test != null)
+          for (int line = 0; line <= NUM_IRQ; line++)
+          u_irq.set_line(line, irq_test.release_levels[line]);
         void'(test.reset_triggers.pop_front());
         reset_armed = 1'b0;
         $display("[%s] reset released", test_name);

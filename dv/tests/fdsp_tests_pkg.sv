@@ -263,6 +263,7 @@ package fdsp_tests_pkg;
   `include "fdsp_test_stress.svh"
   `include "fdsp_test_accept.svh"
   `include "fdsp_test_encodings.svh"
+  `include "fdsp_test_release.svh"
 
   // Select an interrupt test by name
   function automatic fdsp_test create_irq_test(string name, int unsigned seed);
@@ -485,6 +486,7 @@ package fdsp_tests_pkg;
     if (test == null) test = create_stress_test(name, seed);
     if (test == null) test = create_accept_test(name, seed);
     if (test == null) test = create_encoding_test(name, seed);
+    if (test == null) test = create_release_test(name, seed);
     return test;
   endfunction
 
