@@ -857,11 +857,11 @@ ARGS_top_reset_handlers_s2 = +TEST=reset_handlers
 TOP_top_reset_handlers_zero_wait = fdsp_tb_top
 FILES_top_reset_handlers_zero_wait = dv/tb/fdsp_tb.f
 SEED_top_reset_handlers_zero_wait = 3
-ARGS_top_reset_handlers_zero_wait = +TEST=reset_handlers +FETCH_WAIT=zero +DATA_WAIT=zero
+ARGS_top_reset_handlers_zero_wait = +TEST=reset_handlers +reset_edge_transfers +FETCH_WAIT=zero +DATA_WAIT=zero
 TOP_top_reset_handlers_slow_grant = fdsp_tb_top
 FILES_top_reset_handlers_slow_grant = dv/tb/fdsp_tb.f
 SEED_top_reset_handlers_slow_grant = 4
-ARGS_top_reset_handlers_slow_grant = +TEST=reset_handlers +reset_edge_transfers +GRANT_A_PERCENT=25 +GRANT_B_PERCENT=25
+ARGS_top_reset_handlers_slow_grant = +TEST=reset_handlers +GRANT_A_PERCENT=25 +GRANT_B_PERCENT=25
 TESTS += top_exc_entry_edges_zero_wait top_exc_entry_edges_s1
 TOP_top_exc_entry_edges_zero_wait = fdsp_tb_top
 FILES_top_exc_entry_edges_zero_wait = dv/tb/fdsp_tb.f
