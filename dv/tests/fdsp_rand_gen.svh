@@ -74,6 +74,7 @@ class fdsp_rand_gen;
   int forward_count = 0;
   int backward_count = 0;
   int header_branch_count = 0;
+  int compact_branch_count = 0;
   bit header_starts[bit [31:0]];
   bit span_starts[bit [31:0]];
   int header_target_count = 0;
@@ -854,6 +855,19 @@ class fdsp_rand_gen;
     int u;
     if (use_circular && ra >= CIRCULAR_FIRST && ra < CIRCULAR_FIRST + 4) ra += 8;
 
+    slot_jump = 0;
+
+    // Forward compact branch on .S, under the header's predicate
+    if (free_branches && !branch_in_packet && rng.chance(branch_percent / 4)) begin
+      if (unit_taken[4 * side + 1]) return 0;
+      h = c_b(side, 0);
+      slot_jump = rng.range(1, forward_distance);
+      branch_in_packet = 1;
+      unit_taken[4 * side + 1] = 1;
+      compact_branch_count++;
+      return 1;
+    end
+
     // Keep latency-1 writes in 0-7 with free branch targets
     if (free_branches && form < 6) begin
       if (hibank) return 0;
@@ -933,7 +947,7 @@ class fdsp_rand_gen;
     slot.compact = compact;
     slot.w = w;
     slot.p = 1;
-    slot.jump = compact ? 0 : slot_jump;
+    slot.jump = slot_jump;
     if (compact) compact_count++;
     else instruction_count++;
     open_slots++;
@@ -961,7 +975,10 @@ class fdsp_rand_gen;
     bit [31:0] address;
     if (open_slots == 0) begin_packet();
     hibank = rng.chance(50);
-    prog.fp_begin(hibank);
+    if (free_branches) begin
+      int condition = predicate();
+      prog.fp_begin(hibank, condition >> 1, condition & 1);
+    end else prog.fp_begin(hibank);
     for (int word = 0; word < 7; word++) begin
       for (int half = 0; half < (layout[word] ? 2 : 1); half++) begin
         compact = layout[word];
@@ -1022,7 +1039,8 @@ class fdsp_rand_gen;
       header_starts[address] = 1;
     end
     next_starts = !slot.p;
-    if (slot.jump > 0) prog.fixups.push_back('{address, forward_target(slot.jump), 0});
+    if (slot.jump > 0)
+      prog.fixups.push_back('{address, forward_target(slot.jump), slot.compact ? 1 : 0});
   endfunction
 
   // Header packets start where no branch is in flight and at a fetch packet boundary

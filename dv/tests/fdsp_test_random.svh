@@ -63,9 +63,10 @@ class random_flow_test extends fdsp_test;
     // repeats at most its distance and its delay slots
     bound = 64 * longint'(packets + generator.fuel * (generator.backward_distance + 6));
     if (!$test$plusargs("MAX_CYCLES")) max_cycles = bound;
-    $display("[%s] %0d header packets in %0d runs, %0d forward and %0d backward branches (%0d in header packets), fuel %0d, watchdog %0d cycles",
+    $display("[%s] %0d header packets in %0d runs, %0d forward and %0d backward branches (%0d 32-bit and %0d compact in header packets), fuel %0d, watchdog %0d cycles",
              name, generator.header_count, header_runs, generator.forward_count,
-             generator.backward_count, generator.header_branch_count, generator.fuel, max_cycles);
+             generator.backward_count, generator.header_branch_count,
+             generator.compact_branch_count, generator.fuel, max_cycles);
     $display("[%s] targets: %0d in header packets, %0d at packets that span two fetch packets",
              name, generator.header_target_count, generator.span_target_count);
     epilogue();
