@@ -108,8 +108,9 @@ By default the generator branches only to the packet right after the delay slots
 own packet or any of the 48 before it, including packets in header fetch packets and packets that
 span two fetch packets. Backward branches are predicated on B2, which starts at `+FUEL` (24) and
 is decremented in the same packet, so at most that many are taken. `+BACKWARD_PERCENT` sets their
-share of the branches. The `random_flow` test turns the option on and mixes plain and header
-packets. Circular accesses cannot be combined with it.
+share of the branches. Header packets hold forward branches only, 32-bit ones and compact ones
+under a random header predicate. The `random_flow` test turns the option on and mixes plain and
+header packets. Circular accesses cannot be combined with it.
 
 The RTL is in `rtl/` (`rtl/fdsp_cluster.f` is the shipped file list and `rtl/fdsp_checkers.f`
 adds the bound checker modules). The testbench is in `dv/`: memory models, the instruction-set
