@@ -33,6 +33,17 @@ every place where requests meet. [doc/design_review.rst](doc/design_review.rst) 
 found in the reviews of the plan and what covers each. Software sees the control registers
 through [sw/fdsp_regs.h](sw/fdsp_regs.h).
 
+## Release 1.0
+
+This is release 1.0 of `fdsp_cluster`. It contains every feature listed below: the RTL in `rtl/`
+with its file lists, the specification, the register header, the testbench with its reference
+model and tests, the formal proofs, the synthesis constraints in `syn/` and the layout settings in
+`pnr/`. The figures under Measured results come from `.ci/run` and from `make synth` and
+`make pnr`, all on the RTL of this release. No test fails (`dv/known_failures.txt` lists none),
+and no data corruption or hang is known. The known issues at the end are one synthesis path
+group that misses the clock before repair, the throughput with random-wait program memory, and
+the limits of the checks.
+
 ## Features
 
 - Fetch of 256-bit fetch packets over valid/ready with any number of wait states, every port
@@ -140,8 +151,9 @@ After the layout, `make pnr` runs three checks and fails if any of them fails:
    enables of a request are known while it is asserted. The test passes on the final memory
    contents and the done code, as in RTL runs.
 
-`build/pnr/summary.txt` holds the results of all three. On six cores of a machine shared with
-other work, the layout took about 18 minutes and the equivalence proof about 5.
+`build/pnr/summary.txt` holds the results of all three. On four cores of a machine shared with
+other work, `make synth` took about 5 minutes, the layout about 23 and the equivalence proof
+about 6.
 
 ## Measured results
 
@@ -157,14 +169,14 @@ data memory, as the requirements state them.
 | Synthesis, ASAP7 RVT, slow corner, 2.5 ns | no negative setup slack | +27 ps by the synthesis tool's layout estimate; with ideal clocks before buffering every path group is positive but E3_E4_M (-204.0 ps, the binary32 normalization and rounding of .M in E4); 211,277 cells, 21,355 flops, 28,243 um2 | `make synth` |
 | Path groups before repair | no negative slack | fetch_PG_PX +57.6, DP +6.5, DC +231.4, E1_integer +8.3, E1_address +48.2, E1_M_steer +168.5, E2_M_tile +618.0, E3_E4_M -204.0, binary32_M +10.3, binary32_LS +183.8, E2_E5_load +420.8, writeback +895.6, pipe_ctrl +302.4, stall_tree +234.3, reset +812.0, inputs +950.8, outputs +1589.6 (ps) | `make synth` |
 | Front end in synthesis | at most 5,000 flops | 33,817 of the 211,277 cells and 4,792 flops (`u_fetch` 7,562 and 2,316, `u_expand` 12,533 and 2,139, `u_dispatch` 13,722 and 337) | `make synth` |
-| Layout, setup, 2.5 ns | no negative setup slack | worst +94.2 ps at WC, +988.6 ps at BC, total negative slack 0 | `make pnr` |
-| Layout, hold | no negative hold slack | worst +8.9 ps at BC, +67.0 ps at WC, total negative slack 0 | `make pnr` |
+| Layout, setup, 2.5 ns | no negative setup slack | worst +153.8 ps at WC, +989.2 ps at BC, total negative slack 0 | `make pnr` |
+| Layout, hold | no negative hold slack | worst +10.9 ps at BC, +57.5 ps at WC, total negative slack 0 | `make pnr` |
 | Layout, routing | every net routed, no DRC violation | 0 unrouted nets, 0 routing DRC violations | `make pnr` |
-| Layout, size | none | core 56,377 um2, cell area 35,343 um2, utilization 62.7%, 294,457 cells without fill and taps, 21,069 flops | `make pnr` |
-| Routed netlist against the RTL | proved equal | equivalent (mode replace, registers free) | `make pnr` |
-| Routed netlist from X, `loop_kernel` | passes, every control output known after reset | passes, no cycle with an unknown control output | `make pnr` |
-| Formal proofs | pass | result latency of every .L, .S, .M, binary32 and .D/load unit of both sides and load/store transfers under stall, proved unbounded; pipeline control (entries only at boundaries and never during a return, annulled packets, stall hold, write collisions) at small sizes, unbounded; fetch, expansion and dispatch in program order with nothing skipped or repeated, bounded at nine cycles from reset; dispatch alone on free expanded packets, unbounded, with a stream switch after two branch packets reached at step 4 | `make formal` |
-| Mutants | every one killed, at most two waived | 105 rows, from 7 to 11 in each unit and 53 in control logic: 100 killed, 3 proved equivalent (m088, m105, m120), 2 waived (m108, m111); 1 min 45 s with three jobs | `make mutants` |
+| Layout, size | none | core 56,390 um2, cell area 34,003 um2, utilization 60.3%, 278,069 cells without fill and taps, 21,355 flops, 0 latches | `make pnr` |
+| Routed netlist against the RTL | proved equal | equivalent (mode replace, registers free, 235 outputs) | `make pnr` |
+| Routed netlist from X, `loop_kernel` | passes, every control output known after reset | passes (done at cycle 632, 49 memory checks), no cycle with an unknown control output | `make pnr` |
+| Formal proofs | pass | result latency of every .L, .S, .M, binary32 and .D/load unit of both sides and load/store transfers under stall, proved unbounded; pipeline control (entries only at boundaries and never during a return, annulled packets, stall hold, write collisions) at small sizes, unbounded; fetch, expansion and dispatch in program order with nothing skipped or repeated, bounded at nine cycles from reset; dispatch alone on free expanded packets, unbounded by induction in 16 jobs, with a stream switch after two branch packets reached at step 4; 33 jobs pass, and the same properties pass bound into 15 cluster tests in the simulator | `make formal` |
+| Mutants | every one killed, at most two waived | 105 rows, from 7 to 11 in each unit and 53 in control logic: 100 killed, 3 proved equivalent (m088, m105, m120), 2 waived (m108, m111) | `make mutants` |
 | Line and branch coverage | 90% each | lines 97.3% (1863 of 1915) and branches 95.0% (782 of 823) of `rtl/` before exclusions, 100% of both after the 93 listed exclusions, all 71 cover points hit, all 106 cluster tests passed | `make coverage` |
 
 The random-wait program-memory runs are reported and not held to the requirements, which are
@@ -194,17 +206,19 @@ its reason.
 - Normal binary32 products of .M are rounded in E4 and not in E3 with a compound adder as the
   plan suggests, because the failing E4 path was the subnormal case, which stays in E4 either
   way.
-- The layout figures come from `make pnr` on the RTL before the last change to the .L/.S lanes
-  (E1 controls registered in DC) and to the data ports (requests driven from flops). `make pnr`
-  has not been run on the final RTL, whose `make synth` figures are given above. An earlier
-  layout without a hold margin missed hold at the fast corner by 1.37 ps.
+- Hold at the fast corner is met with +10.9 ps (`make pnr`), less than the 15 ps margin that hold
+  repair aims at, because routing adds delay after the repair. An earlier layout without a
+  margin missed hold there by 1.37 ps.
 - The fetch, expansion and dispatch proof (`make formal`, job `fe`) is bounded at nine cycles
   from reset, which reaches a redirect but no stream switch. A memory without wait states and no
   free stall did not bring a switch within the time budget either. Switches, several branches in
   flight and a full fetch buffer are checked only by the same properties bound into cluster
   tests, and by the dispatch proof of DP alone (jobs `dispatch.p0` to `dispatch.p15`, one for
-  each slot pointer). That proof is unbounded, but only 10 bits of each slot word are free in it, so a fault
-  that misroutes only the other bits is left to the simulator.
+  each slot pointer). That proof is unbounded, but only 10 bits of each slot word are free in it,
+  so a fault that misroutes only the other bits is left to the simulator. That the 16 jobs
+  together cover every sequence of slot pointers is argued in `formal/README.rst`, not proved.
+  The cover of a stream switch leaves the branch-queue inputs free, so it shows only that a
+  switch can be reached.
 - Pipeline control is proved only at small sizes (five unit slots, registers 0 to 7, and four
   slots with registers 0 to 3 for write collisions). The collision proof shows that every double
   landing is flagged, not that nothing else is, and the register proof lets IFR flags rise after
