@@ -114,6 +114,15 @@ random profile from `+GRANT_A_PERCENT`, `+GRANT_B_PERCENT`, `+STALL_PERCENT`, `+
 `+FETCH_MAX_WAIT`. A random program must stay below about 1,500 packets, because main then
 reaches the exception handler at 0x7000, and the program builder stops the run.
 
+By default the generator branches only to the packet right after the delay slots. With
+`+FREE_BRANCHES=1` it branches forward to any of the next 40 execute packets and backward to its
+own packet or any of the 48 before it, including packets in header fetch packets and packets that
+span two fetch packets. Backward branches are predicated on B2, which starts at `+FUEL` (24) and
+is decremented in the same packet, so at most that many are taken. `+BACKWARD_PERCENT` sets their
+share of the branches. Header packets hold forward branches only, 32-bit ones and compact ones
+under a random header predicate. The `random_flow` test turns the option on and mixes plain and
+header packets. Circular accesses cannot be combined with it.
+
 The RTL is in `rtl/` (`rtl/fdsp_cluster.f` is the shipped file list and `rtl/fdsp_checkers.f`
 adds the bound checker modules). The testbench is in `dv/`: memory models, the instruction-set
 reference model and the bound monitor in `dv/tb/`, test programs in `dv/tests/`, unit testbenches
