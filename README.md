@@ -202,9 +202,18 @@ its reason.
   progress, so a hang is failed only when that bound runs out.
 - `reset_traffic` with zero-wait memories often finishes before its third reset and then fails.
   It is run only with random waits in `make test`.
-- Same-packet accesses of ports A and B that overlap with a store are left out of the random
-  programs, because their outcome is undefined. Random branches always target the packet after
-  their delay slots, so no random program branches backwards or over code.
+- Same-packet accesses of ports A and B that overlap with a store are checked only by the
+  directed `port_overlap` tests, which accept either order of the two transfers even when they
+  are granted in different cycles (grant order is checked by `dport_order`). The random programs
+  leave them out.
+- The free-branch mix of the random programs (`random_flow`) does not branch backwards from
+  header fetch packets, into the middle of an execute packet or to a header word, and does not
+  combine with register branches, returns, interrupts, circular accesses or illegal packets. Its
+  fixed seeds missed four of the 21 front-end and dispatch mutants in a trial run (m001, m107,
+  m108, m111), so stream switches still rest on the directed front-end tests.
+- The resets inside handlers (`reset_handlers`) drop a store in flight in only one or two of
+  their nine resets, and the sweep of interrupt edges over the exception entry
+  (`exc_entry_edges`) reaches every entry cycle only with zero-wait memories.
 - Synthesis misses the clock before repair in one path group, E3_E4_M, at -204.0 ps
   (`make synth`): the binary32 normalization and rounding of the .M units in E4 into the result
   register. The .M unit alone showed +130.8 ps in that stage, so the miss comes with the
