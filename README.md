@@ -197,6 +197,39 @@ cycle there, less than the kernels need.
 Each line is a known failure, a missed or unconfirmed target, or a weakness of the checks, with
 its reason.
 
+- Synthesis misses the clock before repair in one path group, E3_E4_M, at -204.0 ps
+  (`make synth`): the binary32 normalization and rounding of the .M units in E4 into the result
+  register. The .M unit alone showed +130.8 ps in that stage, so the miss comes with the
+  cluster's placement of the path, and two rebalancing attempts of E3 and E4 did not close it in
+  the whole cluster. The synthesis tool's layout estimate meets the clock with +27 ps, and the
+  layout met setup (see below). Figures before repair moved by up to about 150 ps between
+  synthesis runs of nearly the same RTL.
+- Normal binary32 products of .M are rounded in E4 and not in E3 with a compound adder as the
+  plan suggests, because the failing E4 path was the subnormal case, which stays in E4 either
+  way.
+- Hold at the fast corner is met with +10.9 ps (`make pnr`), less than the 15 ps margin that hold
+  repair aims at, because routing adds delay after the repair. An earlier layout without a
+  margin missed hold there by 1.37 ps.
+- With random-wait program memory the kernels reach 28.41 MACs per cycle, 68.6% and 4.62
+  multiplies per cycle (`make kernels`). The program-memory model then delivers less than one fetch packet per
+  cycle, fewer than the loops consume. These runs are reported and not held to the requirements.
+- The 64-tap FIR kernel does not follow the plan's schedule, which needs more pair loads than
+  the .D units have slots with the FIR window as specified. It runs two output groups per side
+  instead.
+- The fetch, expansion and dispatch proof (`make formal`, job `fe`) is bounded at nine cycles
+  from reset, which reaches a redirect but no stream switch. A memory without wait states and no
+  free stall did not bring a switch within the time budget either. Switches, several branches in
+  flight and a full fetch buffer are checked only by the same properties bound into cluster
+  tests, and by the dispatch proof of DP alone (jobs `dispatch.p0` to `dispatch.p15`, one for
+  each slot pointer). That proof is unbounded, but only 10 bits of each slot word are free in it,
+  so a fault that misroutes only the other bits is left to the simulator. That the 16 jobs
+  together cover every sequence of slot pointers is argued in `formal/README.rst`, not proved.
+  The cover of a stream switch leaves the branch-queue inputs free, so it shows only that a
+  switch can be reached.
+- Pipeline control is proved only at small sizes (five unit slots, registers 0 to 7, and four
+  slots with registers 0 to 3 for write collisions). The collision proof shows that every double
+  landing is flagged, not that nothing else is, and the register proof lets IFR flags rise after
+  an entry.
 - The testbench's watchdog bounds the clocks from the last reset release to the done store
   (200,000 unless a test or `+MAX_CYCLES` sets another figure). It does not look for a lack of
   progress, so a hang is failed only when that bound runs out.
@@ -214,42 +247,15 @@ its reason.
 - The resets inside handlers (`reset_handlers`) drop a store in flight in only one or two of
   their nine resets, and the sweep of interrupt edges over the exception entry
   (`exc_entry_edges`) reaches every entry cycle only with zero-wait memories.
-- Synthesis misses the clock before repair in one path group, E3_E4_M, at -204.0 ps
-  (`make synth`): the binary32 normalization and rounding of the .M units in E4 into the result
-  register. The .M unit alone showed +130.8 ps in that stage, so the miss comes with the
-  cluster's placement of the path, and two rebalancing attempts of E3 and E4 did not close it in
-  the whole cluster. The synthesis tool's layout estimate meets the clock with +27 ps, and the
-  layout met setup (see below). Figures before repair moved by up to about 150 ps between
-  synthesis runs of nearly the same RTL.
-- Normal binary32 products of .M are rounded in E4 and not in E3 with a compound adder as the
-  plan suggests, because the failing E4 path was the subnormal case, which stays in E4 either
-  way.
-- Hold at the fast corner is met with +10.9 ps (`make pnr`), less than the 15 ps margin that hold
-  repair aims at, because routing adds delay after the repair. An earlier layout without a
-  margin missed hold there by 1.37 ps.
-- The fetch, expansion and dispatch proof (`make formal`, job `fe`) is bounded at nine cycles
-  from reset, which reaches a redirect but no stream switch. A memory without wait states and no
-  free stall did not bring a switch within the time budget either. Switches, several branches in
-  flight and a full fetch buffer are checked only by the same properties bound into cluster
-  tests, and by the dispatch proof of DP alone (jobs `dispatch.p0` to `dispatch.p15`, one for
-  each slot pointer). That proof is unbounded, but only 10 bits of each slot word are free in it,
-  so a fault that misroutes only the other bits is left to the simulator. That the 16 jobs
-  together cover every sequence of slot pointers is argued in `formal/README.rst`, not proved.
-  The cover of a stream switch leaves the branch-queue inputs free, so it shows only that a
-  switch can be reached.
-- Pipeline control is proved only at small sizes (five unit slots, registers 0 to 7, and four
-  slots with registers 0 to 3 for write collisions). The collision proof shows that every double
-  landing is flagged, not that nothing else is, and the register proof lets IFR flags rise after
-  an entry.
-- With random-wait program memory the kernels reach 28.41 MACs per cycle, 68.6% and 4.62
-  multiplies per cycle. The program-memory model then delivers less than one fetch packet per
-  cycle, fewer than the loops consume. These runs are reported and not held to the requirements.
-- The 64-tap FIR kernel does not follow the plan's schedule, which needs more pair loads than
-  the .D units have slots with the FIR window as specified. It runs two output groups per side
-  instead.
 - The reference model sets EFR bit 31 only when two of its own writes land on one register,
   which legal programs never do. A double write by the design is reported by the monitor as an
-  unexpected register write, so no test sees the bit set by hardware.
+  unexpected register write, so no cluster test sees the bit set by hardware, and the cycle in
+  which an MVC read sees it is taken from the RTL. The unit tests of the register files and of
+  pipeline control each check their half of that path.
+- `doc/interface.rst` was read section by section against the RTL and the register header for
+  this release, except the bodies of the .M units (`rtl/fdsp_m_*.sv`) and the fetch buffer's
+  request order beyond what the ports show. Those were compared only through the reference model,
+  against which the tests check them.
 - The cover points of interrupts against pipeline states are taken from the reference model's
   view: "stall" means stall cycles right before the boundary packet, "multi-cycle NOP" an
   interrupt that was held by a NOP's empty cycles, and "return in flight" one that was held by a
