@@ -186,7 +186,8 @@ data memory, as the requirements state them.
 | Routed netlist from X, `loop_kernel` | passes, every control output known after reset | passes (done at cycle 632, 49 memory checks), no cycle with an unknown control output | `make pnr` |
 | Formal proofs | pass | result latency of every .L, .S, .M, binary32 and .D/load unit of both sides and load/store transfers under stall, proved unbounded; pipeline control (entries only at boundaries and never during a return, annulled packets, stall hold, write collisions) at small sizes, unbounded; fetch, expansion and dispatch in program order with nothing skipped or repeated, bounded at nine cycles from reset; dispatch alone on free expanded packets, unbounded by induction in 16 jobs, with a stream switch after two branch packets reached at step 4; 33 jobs pass, and the same properties pass bound into 15 cluster tests in the simulator | `make formal` |
 | Mutants | every one killed, at most two waived | 105 rows, from 7 to 11 in each unit and 53 in control logic: 100 killed, 3 proved equivalent (m088, m105, m120), 2 waived (m108, m111) | `make mutants` |
-| Line and branch coverage | 90% each | lines 97.3% (1863 of 1915) and branches 95.0% (782 of 823) of `rtl/` before exclusions, 100% of both after the 93 listed exclusions, all 71 cover points hit, all 106 cluster tests passed | `make coverage` |
+| Line and branch coverage | 90% each | lines 97.3% (1907 of 1959) and branches 94.8% (748 of 789) of `rtl/` before exclusions, 100% of both after the 93 listed exclusions, all 71 cover points hit, all 169 cluster tests passed | `make coverage` |
+| Unit and cluster tests | every test passes | 400 passed, 0 failed, the tests of `dv/tests.mk` in the simulator and in Verilator | `make test` |
 
 The random-wait program-memory runs are reported and not held to the requirements, which are
 stated for zero-wait memories. The program-memory model delivers about 0.43 fetch packets per
