@@ -203,8 +203,8 @@ its reason.
   register. The .M unit alone showed +130.8 ps in that stage, so the miss comes with the
   cluster's placement of the path, and two rebalancing attempts of E3 and E4 did not close it in
   the whole cluster. The synthesis tool's layout estimate meets the clock with +27 ps, and the
-  layout met setup (see below). Figures before repair moved by up to about 150 ps between
-  synthesis runs of nearly the same RTL.
+  layout met setup (`make pnr`, see Measured results). Figures before repair moved by up to
+  about 150 ps between synthesis runs of nearly the same RTL.
 - Normal binary32 products of .M are rounded in E4 and not in E3 with a compound adder as the
   plan suggests, because the failing E4 path was the subnormal case, which stays in E4 either
   way.
