@@ -49,3 +49,4 @@ prep -flatten -top fdsp_dispatch_formal
 [files]
 rtl ../rtl
 formal ../formal
+dv/unit/common/fdsp_packet_decode.sv ../dv/unit/common/fdsp_packet_decode.sv

@@ -1,5 +1,6 @@
 fdsp_formal_reset.sv
 fdsp_formal_s_port.sv
+../dv/unit/common/fdsp_packet_decode.sv
 fdsp_formal_issue.sv
 fdsp_latency_checker.sv
 fdsp_ls_unit_formal.sv

@@ -27,31 +27,14 @@ module fdsp_formal_issue
   assign issue.e1_kill = e1_kill;
 
   // Decode the free packets as DC does
-  for (genvar i = 0; i < PACKET_UNITS; i++) begin : g_decode
-    fdsp_decode #(
-        .SLOT(slot_e'(i))
-    ) u_dc_decode (
-        .clk(clk),
-        .rst_n(rst_n),
-        .stall(1'b1),
-        .kill(1'b0),
-        .uop(dc_pkt.uop[i]),
-        .dc_dec(dc_dec[i]),
-        .e1_dec()
-    );
-
-    fdsp_decode #(
-        .SLOT(slot_e'(i))
-    ) u_e1_decode (
-        .clk(clk),
-        .rst_n(rst_n),
-        .stall(1'b1),
-        .kill(1'b0),
-        .uop(e1_pkt.uop[i]),
-        .dc_dec(e1_dec[i]),
-        .e1_dec()
-    );
-  end
+  fdsp_packet_decode u_decode (
+      .clk(clk),
+      .rst_n(rst_n),
+      .dc_pkt(dc_pkt),
+      .e1_pkt(e1_pkt),
+      .dc_dec(dc_dec),
+      .e1_dec(e1_dec)
+  );
 
   assign issue.dc_dec = dc_dec;
   assign issue.e1_dec = e1_dec;

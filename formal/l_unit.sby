@@ -16,3 +16,4 @@ prep -top fdsp_ls_unit_formal
 [files]
 rtl ../rtl
 formal ../formal
+dv/unit/common/fdsp_packet_decode.sv ../dv/unit/common/fdsp_packet_decode.sv

@@ -21,3 +21,4 @@ prep -top fdsp_pipe_ctrl_formal
 [files]
 rtl ../rtl
 formal ../formal
+dv/unit/common/fdsp_packet_decode.sv ../dv/unit/common/fdsp_packet_decode.sv
