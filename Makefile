@@ -23,6 +23,7 @@ PASS_RE := ^PASS
 
 include tools/tools.mk
 include dv/tests.mk
+include dv/l1d/tests.mk
 
 .PHONY: all lint elab synth pnr test mutants clean FORCE
 .DELETE_ON_ERROR:

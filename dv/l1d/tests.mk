@@ -1,0 +1,1 @@
+# Controller tests, in the format of dv/tests.mk
