@@ -1530,3 +1530,872 @@ Branch B to T issued in cycle -2, an interrupt at the boundary packet P in
 cycle 0 (P is the second delay slot of B), so IRQS has entry 4 valid with
 target T. The handler ends with B IRP, issued in cycle 100. P issues in 106,
 then three more delay slots in 107 to 109, and T in 110.
+
+L1 data memory controller (fdsp_l1d)
+====================================
+
+``fdsp_l1d`` is the L1 data memory behind the cluster's two 64-bit data
+ports. It holds 32 KB of single-port RAM in eight banks. Part of the RAM is
+an addressable SRAM, and the rest, from 0 to 32 KB, is a two-way
+set-associative write-back cache of external memory. Misses, uncached
+accesses and writes of external memory go to the shared-memory controller
+over a request channel and a response channel. A memory protection unit of
+eight regions checks every access. The controller's registers lie in the
+address space that the data ports see, so you configure it with the
+cluster's own loads and stores.
+
+The controller shares ``clk`` and ``rst_n`` with the cluster. Every input is
+sampled at the rising edge of ``clk``, and every output is driven straight
+from a flop.
+
+Controller ports
+----------------
+
+``dX`` stands for ``da`` (port A, the cluster's side A) and ``db`` (port B).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 70
+
+   * - Port
+     - Dir
+     - Description
+   * - ``clk``
+     - in
+     - Core clock, shared with the cluster
+   * - ``rst_n``
+     - in
+     - Synchronous reset, active low, shared with the cluster
+   * - ``dX_req``
+     - in
+     - Data request
+   * - ``dX_gnt``
+     - out
+     - Data grant
+   * - ``dX_we``
+     - in
+     - Store (1) or load (0)
+   * - ``dX_addr[31:3]``
+     - in
+     - Doubleword address
+   * - ``dX_be[7:0]``
+     - in
+     - Byte enables, bit *i* for byte *i* of the doubleword
+   * - ``dX_wdata[63:0]``
+     - in
+     - Store data, byte *i* in bits ``[8*i+7:8*i]``
+   * - ``dX_rvalid``
+     - out
+     - Load data valid
+   * - ``dX_rdata[63:0]``
+     - out
+     - Load data, the whole doubleword
+   * - ``l1d_stall``
+     - out
+     - Global stall, high while a blocking operation runs
+   * - ``sm_req_valid``
+     - out
+     - Shared-memory request beat valid
+   * - ``sm_req_ready``
+     - in
+     - Request beat accepted
+   * - ``sm_req_kind[1:0]``
+     - out
+     - Request kind
+   * - ``sm_req_addr[31:3]``
+     - out
+     - Doubleword address
+   * - ``sm_req_last``
+     - out
+     - Last beat of the request
+   * - ``sm_req_wdata[127:0]``
+     - out
+     - Write data, byte *i* of the beat in bits ``[8*i+7:8*i]``
+   * - ``sm_req_wstrb[15:0]``
+     - out
+     - Write strobes, bit *i* for byte *i* of the beat
+   * - ``sm_rsp_valid``
+     - in
+     - Response beat valid
+   * - ``sm_rsp_ready``
+     - out
+     - Response beat accepted
+   * - ``sm_rsp_data[127:0]``
+     - in
+     - Read data, byte *i* of the beat in bits ``[8*i+7:8*i]``
+   * - ``sm_rsp_last``
+     - in
+     - Last beat of the response
+   * - ``sm_rsp_err``
+     - in
+     - The response has failed
+   * - ``l1d_fault``
+     - out
+     - High while the fault record holds a fault. The SoC connects it to
+       one of the cluster's ``irq`` lines
+
+Pipeline and bank order
+-----------------------
+
+An access passes three stages, counted from its grant.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 70
+
+   * - Stage
+     - Cycle
+     - Work
+   * - C0
+     - *t*, the grant cycle
+     - Window and bank decode. A load reads its bank, or both candidate
+       banks of an external address, and an external access reads its
+       port's copy of the tags
+   * - M1
+     - *t*\ +1
+     - Tag compare, attribute and protection checks, register access. A
+       store writes its bank at the end of M1
+   * - M2
+     - *t*\ +2
+     - ``dX_rvalid`` and ``dX_rdata``
+
+Every access has an age: its grant cycle, and within one cycle port A before
+port B. An access that waits keeps its age. Each bank serves one user at
+each clock edge, and the oldest access that claims the bank at that edge
+wins. Claims depend on the address class and the access kind alone:
+
+* A load claims at the edge that ends its C0 cycle. In the SRAM part it
+  claims bank ``offset[5:3]``. At an external address it claims banks *k*
+  and *k* XOR 4, where *k* is ``addr[5:3]``, because either way may hold
+  the doubleword.
+* A store claims the same banks at the edge that ends its M1 cycle, because
+  its way is known only in M1.
+* An access to the register window, or to the RAM window above the SRAM
+  part, claims no bank.
+
+A claim is made whether or not the access later turns out to hit, to be
+cacheable or to be allowed. A load that loses a bank runs C0 again in the
+next cycle and claims again. A store that loses its write edge yields it,
+keeps its data, and takes effect at the first edge that no older access
+claims. A store takes effect at the edge that it wins, whatever its kind: a
+hit writes its bank there, and a store that is posted takes its write
+buffer entry there. A waiting load or store sits in one of its port's two
+held entries. Because a doubleword
+always lives in one bank, or at an external address in one pair of banks,
+oldest first at the banks keeps grant order for every two accesses that can
+touch the same bytes.
+
+The design targets for throughput are these:
+
+* Each port takes one access per cycle, and loads of the SRAM part and
+  cache hits return in M2 without a stall, as long as no two claims meet on
+  one bank at one edge.
+* A bank conflict delays only the younger access, by one cycle.
+
+Controller data ports
+---------------------
+
+The data ports follow the cluster's protocol, given under Data ports above.
+``dX_gnt`` and ``l1d_stall`` are driven from flops and never depend on the
+request of the same cycle. A port's grant is high in every cycle except
+these:
+
+* from the first rising edge with ``rst_n`` low up to and including the
+  first rising edge with ``rst_n`` high (see Controller reset)
+* while ``l1d_stall`` is high
+* in a cycle that begins with an access of that port held after losing a
+  bank
+* from the cycle after a blocking operation is found until every access
+  held behind it has passed C0 again (see Blocking operations)
+
+A load granted in cycle *t* returns its doubleword with ``dX_rvalid`` in
+cycle *t*\ +2 when it reads the SRAM part, hits the cache, reads the
+register window, is denied by protection or lies above the SRAM part. Every
+edge at which the load loses its bank delays it by one cycle, and a
+blocking operation delays it as described below. Each port returns its load
+data in the order of the grants. A store has no response.
+
+The controller's timing constraints give the ``dX_*`` request inputs an
+input delay of 30% of the 2.5 ns clock period, ``dX_gnt`` and
+``l1d_stall`` an output delay of 75%, and ``dX_rvalid`` and ``dX_rdata``
+70%. The cluster's constraints must give its data request outputs a
+matching output delay of 70%, which they meet because they come from flops.
+
+Blocking operations
+-------------------
+
+A blocking operation is one that M1 cannot finish. These accesses block
+when protection allows them:
+
+* a cacheable load that misses both ways
+* an uncached load, which is a load of an uncacheable external address or
+  any external load while the cache size is 0
+* a store that must be posted and finds the write buffer full
+* a store to SIZE or MAINT_CMD with byte 0 of that register enabled
+
+When M1 finds a blocking operation in cycle *c*, ``l1d_stall`` is high and
+both grants are low from cycle *c*\ +1. Every access younger than the
+operation is cancelled and held, including one granted in cycle *c* on
+either port, and the two held entries of each port are enough for this.
+Blocking operations run one at a time, in grant order. ``l1d_stall`` falls
+in the cycle after the operation completes. The held accesses then run
+again from C0 in grant order, and both grants rise in the cycle after the
+last of them has passed C0. A held access that blocks again starts the next
+blocking operation in the same way.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Operation
+     - Completes when
+   * - Load miss
+     - The last fill beat is written, the tag is written into both copies,
+       and the line is valid, clean and most recently used
+   * - Uncached load
+     - Its read doubleword response has been accepted
+   * - Store with the write buffer full
+     - The store has been posted
+   * - Store to MAINT_CMD
+     - The walk is done and every write line it created has received its
+       response (see Maintenance)
+   * - Store to SIZE
+     - The writeback-invalidate at the old size is done, each of its write
+       lines has received its response, and the new size is in effect
+
+A blocking load returns its data at the latest in the cycle after its
+operation completes.
+
+The write buffer holds four posted stores of one doubleword each, with their
+byte enables, and never merges them. An entry is taken at the edge at which
+the posting store wins its banks and freed when its write doubleword
+request is accepted, and a freed entry can be used from the next cycle on.
+When two stores post at one edge and one entry is free, the older store
+takes it and the younger one blocks.
+
+Address map
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Addresses
+     - Window
+     - Use
+   * - 0x0001_0000 to 0x0001_7FFF
+     - RAM window
+     - The SRAM part, and above it the rows that the cache takes. The window
+       offset is the address minus 0x0001_0000
+   * - 0x0002_0000 to 0x0002_0FFF
+     - Register window
+     - Registers at offsets 0x000 to 0x07F, undefined above
+   * - Every other address
+     - External
+     - Shared-memory port, cached when cacheable
+
+The attribute table has one bit per 16 MB region, indexed by
+``addr[31:24]``. An external access is cacheable when the bit of its region
+is 1 and the cache size is not 0. The two windows are never cached, whatever
+the bit of region 0 says. An uncacheable access ignores the tags, so an
+uncached load never hits a line that is still valid for its address, and an
+uncacheable store is posted and leaves such a line unchanged.
+
+Cache and SRAM split
+--------------------
+
+The RAM is eight banks of 512 rows of 64 bits. SIZE selects *C* bytes of
+cache, which form *S* = *C*/128 sets of two ways with 64-byte lines. The
+cache takes the top 2\ *S* rows of every bank, and the SRAM part keeps the
+window offsets below 32 KB minus *C*. A doubleword of the SRAM part lies in
+bank ``offset[5:3]``, row ``offset[14:6]``. An access to a window offset of
+32 KB minus *C* or above is a fault.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 10 8 16 18 36
+
+   * - SIZE
+     - Cache
+     - Sets
+     - Set index
+     - Cache rows
+     - SRAM part (window offsets)
+   * - 0
+     - 0 KB
+     - 0
+     - none
+     - none
+     - 0x0000 to 0x7FFF
+   * - 1
+     - 4 KB
+     - 32
+     - ``addr[10:6]``
+     - 448 to 511
+     - 0x0000 to 0x6FFF
+   * - 2
+     - 8 KB
+     - 64
+     - ``addr[11:6]``
+     - 384 to 511
+     - 0x0000 to 0x5FFF
+   * - 3
+     - 16 KB
+     - 128
+     - ``addr[12:6]``
+     - 256 to 511
+     - 0x0000 to 0x3FFF
+   * - 4 (5 to 7 act as 4)
+     - 32 KB
+     - 256
+     - ``addr[13:6]``
+     - 0 to 511
+     - none
+
+A line of way *w* in set *s* lies in row 512 - 2\ *S* + *wS* + *s* of every
+bank. Doubleword *k* of the line (``addr[5:3]`` = *k*) lies in bank *k* for
+way 0 and in bank *k* XOR 4 for way 1, so an external load reads the
+candidates of both ways from two banks at once. The tag is ``addr[31:11]``,
+21 bits compared in full at every size. Each port has its own copy of the
+tags, and a fill writes both. The valid, dirty and LRU bits are flops.
+
+A store to SIZE runs a global writeback-invalidate at the old size, waits
+for the response to every write line of it, and then switches to the new
+size. It does so even when the size does not change. Afterwards every line
+is invalid and every LRU bit is 0. Rows that change between the SRAM part
+and the cache have undefined contents afterwards. Rows that stay in the
+SRAM part keep theirs.
+
+The cache allocates on load misses only. A store hit writes the line and
+sets it dirty. A store that misses, a store to an uncacheable external
+address and every external store while the size is 0 are posted to the
+write buffer and allocate nothing.
+
+Replacement
+-----------
+
+Each set has one LRU bit, which names the way to replace next. Every load
+hit, store hit and fill of way *w* sets the bit to NOT *w*. When both ports
+hit one set in one M1, port A's update is applied first and port B's
+second, so port B's way ends most recently used. A load miss replaces the
+way that the bit names, even when the other way is invalid. A dirty victim
+is written back as a write line, and a clean or invalid one is dropped.
+Denied and uncached accesses leave the bit unchanged, and so do the
+maintenance commands. Reset and a size change clear every LRU bit to 0.
+
+Shared-memory port
+------------------
+
+Both channels use valid/ready, and a beat transfers in a cycle in which
+valid and ready are both high. Once ``sm_req_valid`` is raised, the beat
+stays with stable fields until ``sm_req_ready``. The shared-memory side
+holds ``sm_rsp_valid`` and the response fields stable until
+``sm_rsp_ready``. The controller raises ``sm_rsp_ready`` in every cycle from
+the cycle after the first rising edge with ``rst_n`` high, so it never holds
+off a response.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 20 12 12 48
+
+   * - Kind
+     - Request
+     - Request beats
+     - Response beats
+     - ``sm_req_addr``
+   * - 0
+     - Read line
+     - 1
+     - 4
+     - The missed doubleword
+   * - 1
+     - Read doubleword
+     - 1
+     - 1
+     - The doubleword
+   * - 2
+     - Write line
+     - 4
+     - 1
+     - The first doubleword of the line (``addr[5:3]`` = 0), on every beat
+   * - 3
+     - Write doubleword
+     - 1
+     - 1
+     - The doubleword
+
+The beats carry data as follows:
+
+* Read line. Response beat *i* carries line bytes 16\ *j* to 16\ *j*\ +15,
+  with *j* = (``addr[5:4]`` + *i*) mod 4, so the first beat holds the missed
+  doubleword.
+* Read doubleword. The doubleword is in half ``addr[3]`` of
+  ``sm_rsp_data`` (bits ``[64*addr[3] +: 64]``), and the other half is
+  ignored.
+* Write line. Request beat *j* carries line bytes 16\ *j* to 16\ *j*\ +15
+  with every strobe set. The four beats are consecutive request beats.
+* Write doubleword. The data and the strobes are in half ``addr[3]`` of
+  ``sm_req_wdata`` and ``sm_req_wstrb``. The other half has its strobes and
+  data at 0.
+
+``sm_req_last`` is high on the fourth beat of a write line and on the single
+beat of every other request. ``sm_rsp_last`` is high on the fourth beat of
+a read line response and on the single beat of every other response. A read
+request has ``sm_req_wdata`` and ``sm_req_wstrb`` at 0, and the data of a
+write response is ignored.
+
+Every request gets exactly one response, and responses return in request
+order. The shared-memory side must make the requests of one port take
+effect in the order in which it accepts them, and must not respond to a
+write line before its fourth beat is accepted. At most eight requests are
+outstanding, each from the acceptance of its first beat to the acceptance
+of its last response beat.
+
+The controller sends writes in the order in which it creates them, from one
+queue that holds the posted stores, victim lines and maintenance write
+lines. Posted stores are created at the edge that they win, a victim line
+when its miss runs, and maintenance write lines in walk order.
+A read line or read doubleword is requested only after every write created
+before it has been accepted with all its beats. The one exception is a
+miss's own victim. Because the victim holds another line, its write line is
+the next request after the fill's read line, which keeps the fill from
+waiting for four write beats.
+
+``sm_rsp_err`` on any beat marks the whole response as failed. A failed
+fill leaves the line invalid, the load returns the doubleword from the beat
+that carried it, and a fault of cause 5 is recorded. A failed uncached load
+returns the data received and records cause 6. A failed write records cause
+7 and has no other effect.
+
+Registers
+---------
+
+The registers are 32 bits wide, two to a doubleword of the register window.
+An access reads them in M1, and a write takes effect at the end of M1. An
+access touches each register for which at least one of its four byte
+enables is set, and a write changes only the enabled bytes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 20 12 12 44
+
+   * - Offset
+     - Register
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - SIZE
+     - RW
+     - 0
+     - [2:0] cache size code. A write blocks
+   * - 0x004
+     - MPU_DEFAULT
+     - RW
+     - 0x6
+     - [1] read allowed, [2] write allowed
+   * - 0x008
+     - MAINT_ADDR
+     - RW
+     - 0
+     - [31:0] block start byte address
+   * - 0x00C
+     - MAINT_COUNT
+     - RW
+     - 0
+     - [15:0] block length in 32-bit words
+   * - 0x010
+     - MAINT_CMD
+     - W, reads 0
+     -
+     - [2:0] command. A write blocks
+   * - 0x014
+     - FAULT_CLEAR
+     - W, reads 0
+     -
+     - A write clears the fault record
+   * - 0x018
+     - FAULT_ADDR
+     - RO
+     - 0
+     - [31:3] doubleword address of the fault
+   * - 0x01C
+     - FAULT_INFO
+     - RO
+     - 0
+     - [0] valid, [1] overflow, [2] port (0 A, 1 B), [3] store, [7:4]
+       cause, [11:8] region
+   * - 0x020 + 4\ *n*
+     - ATTR\ *n* (*n* = 0 to 7)
+     - RW
+     - 0
+     - Bit *i* set: region ``addr[31:24]`` = 32\ *n* + *i* is cacheable
+   * - 0x040 + 8\ *n*
+     - REGION\ *n*\ _START (*n* = 0 to 7)
+     - RW
+     - 0
+     - [31:12] first 4 KB page, [0] enable, [1] read allowed, [2] write
+       allowed
+   * - 0x044 + 8\ *n*
+     - REGION\ *n*\ _END
+     - RW
+     - 0
+     - [31:12] last 4 KB page, inclusive
+
+Bits not listed read as 0 and ignore writes. A written SIZE code of 5 to 7
+is taken as 4 and reads back as 4. Writes to FAULT_ADDR and FAULT_INFO are
+ignored and record no fault. A load returns the whole doubleword, with 0 in
+a half that is write-only or undefined.
+
+Offsets 0x080 to 0xFFC are undefined. They read as 0 and ignore writes, and
+an access that touches one records an undefined-register fault. The other
+half of the same access works normally.
+
+A store to SIZE or MAINT_CMD that enables byte 0 of the register starts a
+blocking operation. The two registers lie in different doublewords, so one
+store starts at most one. The other half of that store (MPU_DEFAULT or
+FAULT_CLEAR) takes effect at the end of M1 as usual. Register accesses are
+checked by protection like every other access, and a denied one neither
+reads nor writes.
+
+Protection
+----------
+
+Protection checks every access in M1, in both windows and at external
+addresses, by its page ``addr[31:12]``. Region *n* matches when it is
+enabled and START\ ``[31:12]`` ≤ ``addr[31:12]`` ≤ END\ ``[31:12]``. The
+lowest-numbered matching region decides. When no region matches,
+MPU_DEFAULT decides. A load needs read permission and a store needs write
+permission.
+
+A denied load returns 0 in all 64 bits with the normal timing. A denied
+store changes nothing. Neither allocates a line, reaches the shared-memory
+port, updates an LRU bit or blocks.
+
+Because the register window is checked too, a setting that denies stores to
+it can only be undone by reset.
+
+Faults
+------
+
+An access records at most one fault, the first that applies in this order:
+a denied permission (cause 1 or 2), an offset above the SRAM part (cause
+3), an undefined register (cause 4). An access above the SRAM part returns
+0 to a load and changes nothing for a store, with the normal timing. The
+shared-memory port records causes 5 to 7.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 22 35 35
+
+   * - Cause
+     - Fault
+     - FAULT_ADDR
+     - Port and store bits
+   * - 1
+     - Read denied
+     - The access's doubleword
+     - The access's
+   * - 2
+     - Write denied
+     - The access's doubleword
+     - The access's
+   * - 3
+     - Above the SRAM part
+     - The access's doubleword
+     - The access's
+   * - 4
+     - Undefined register
+     - The access's doubleword
+     - The access's
+   * - 5
+     - Bus error on a fill
+     - The missed load's doubleword
+     - The load's port, store 0
+   * - 6
+     - Bus error on an uncached load
+     - The load's doubleword
+     - The load's port, store 0
+   * - 7
+     - Bus error on a write
+     - The store's doubleword for a write doubleword, the first doubleword
+       of the line for a write line
+     - Store 1. The port of the store for a write doubleword. For a write
+       line, the port of the access that created it: the missed load of a
+       victim, or the store to MAINT_CMD or SIZE
+
+The region field holds the deciding region (0 to 7, or 8 for MPU_DEFAULT)
+for causes 1 and 2, and 0 for the others.
+
+The first fault fills the record and sets its valid bit. A fault found
+while the record is valid sets only the overflow bit. A fault found by an
+access is recorded at the end of its M1. A bus error is recorded at the end
+of the cycle after the last beat of its response is accepted. Faults
+recorded at one edge are taken in this order: bus error, port A, port B.
+
+A store to FAULT_CLEAR with any byte enabled, and allowed by protection,
+clears the valid and overflow bits at the end of its M1. FAULT_ADDR and the
+other fields of FAULT_INFO keep their values until the next fault is
+recorded. A fault recorded at the same edge as a clear is recorded after it
+and fills the record.
+
+``l1d_fault`` is high in cycle *c*\ +1 when the record is valid at the end
+of cycle *c* and no clear took effect at that edge. It therefore rises in
+the cycle after the record fills, and it is low for at least one cycle
+after every clear, so each cleared fault gives the cluster one rising edge.
+
+Maintenance
+-----------
+
+A store to MAINT_CMD that enables byte 0 starts the command in bits [2:0]
+as a blocking operation.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 30 62
+
+   * - Code
+     - Command
+     - Effect on each line walked
+   * - 0, 4
+     - None
+     - Completes at once
+   * - 1
+     - Global writeback
+     - A dirty line is written back and stays valid and clean
+   * - 2
+     - Global invalidate
+     - The line becomes invalid and clean. Dirty data is discarded
+   * - 3
+     - Global writeback-invalidate
+     - A dirty line is written back, and the line becomes invalid
+   * - 5
+     - Block writeback
+     - As 1, over the block
+   * - 6
+     - Block invalidate
+     - As 2, over the block
+   * - 7
+     - Block writeback-invalidate
+     - As 3, over the block
+
+The global commands walk sets 0 to *S* - 1, and way 0 before way 1 within a
+set. The block commands act on every cached line that overlaps the bytes
+from ``MAINT_ADDR & ~3`` to ``(MAINT_ADDR & ~3) + 4*MAINT_COUNT - 1``,
+modulo 2\ :sup:`32`, in ascending address order and wrapping past the top
+of the address space. A count of 0 touches nothing. A block command finds
+the lines through the tags whatever the attribute bits say, so it also
+reaches lines of a region whose bit is already clear. Every dirty line that
+a writeback command walks becomes one write line, in walk order, behind
+every write already queued. A command completes after its walk is done and
+every write line it created has received its response. At cache size 0
+there is nothing to walk.
+
+Where requests meet in the controller
+-------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Outcome
+   * - Accesses of either port granted in different cycles, to the same
+       bytes
+     - Take effect in grant order, also when the older one waits for a bank
+       or behind a blocking operation
+   * - A load and a store of ports A and B granted in one cycle, to the
+       same doubleword
+     - The order is free. Each takes effect as a whole, so the load returns
+       either the old doubleword or the old one with the stored bytes
+   * - Two stores of ports A and B granted in one cycle, to one bank
+     - Port A's store writes at the end of its M1, and port B's store
+       yields and writes at the next edge that no older access claims.
+       Where both enable a byte of one doubleword, port B's byte remains
+   * - Two loads of ports A and B granted in one cycle, claiming one bank
+     - Port A's load is served first, and port B's at a later edge
+   * - A store's write edge claimed by an older access
+     - The store yields and writes at the first edge that no older access
+       claims. A younger load of its doubleword returns the stored bytes
+   * - Blocking operations of both ports in one M1
+     - The older runs first, and port A's when both were granted in one
+       cycle. The other access is cancelled, runs again from C0 afterwards,
+       and blocks again only if it still must. A second miss on the line
+       just filled hits
+   * - A held access and a new access of the other port blocking in one M1
+     - The older, which is the held access, runs first
+   * - An access granted in the cycle in which a blocking operation is in
+       M1, on either port
+     - Cancelled, held, and run again after the operation in grant order
+   * - Two stores posted at one edge
+     - The older is queued first, port A's when both were granted in one
+       cycle. With one write buffer entry free, the younger blocks
+   * - A store that misses on a line whose victim write line is still
+       queued
+     - The victim's write line leaves first, and the store's write
+       doubleword after it
+   * - Writes in the write queue
+     - Leave in the order they were created
+   * - A fill or uncached load and the posted stores before it
+     - The read is requested only after every earlier write has been
+       accepted, so it returns their data. The miss's own victim is the
+       one write requested after its fill
+   * - A store posted after a fill
+     - Its write leaves after the fill's read line and victim
+   * - A register write and the accesses around it
+     - The write takes effect for every access granted after it and for
+       none granted before it. An access of the other port granted in the
+       same cycle sees the old value
+   * - A read of FAULT_ADDR or FAULT_INFO and a fault recorded at the end of
+       the same M1
+     - The read returns the record as it was before the fault
+   * - Faults recorded at one edge
+     - Taken in the order bus error, port A, port B. The first fills the
+       record if it is empty, and the rest set the overflow bit
+   * - A clear and a fault at one edge
+     - The clear is applied first, and the fault fills the record.
+       ``l1d_fault`` is low in the next cycle and high in the one after
+   * - Hits of ports A and B on one set in one M1
+     - Port A's LRU update first, then port B's
+   * - A store to MAINT_CMD or SIZE and the writes already queued
+     - The command's write lines leave behind every write queued before it
+
+Controller reset
+----------------
+
+While ``rst_n`` is low, the controller grants nothing, holds ``l1d_stall``
+and ``l1d_fault`` low, drives no shared-memory request and holds
+``sm_rsp_ready`` low. Because the outputs come from flops, this holds from
+the first rising edge with ``rst_n`` low, and a transfer at a rising edge
+where ``rst_n`` is low counts on neither side. At the first rising edge with
+``rst_n`` high the outputs are still in their reset state. In the next cycle
+both grants and ``sm_rsp_ready`` are high, and a request in that cycle is
+granted.
+
+Reset clears the valid, dirty and LRU bits, the write buffer, the victim
+buffer and the record of outstanding requests. It sets SIZE to 0, every
+attribute bit to 0, every protection region to disabled with its bounds at
+0, MPU_DEFAULT to read and write allowed, MAINT_ADDR and MAINT_COUNT to 0,
+and the fault record to empty. The data and tag RAMs keep their contents.
+Posted stores still in the write buffer are lost. Requests outstanding on
+the shared-memory port at reset are abandoned, and the shared-memory side
+must drop them and their responses, because the controller's count of
+outstanding requests restarts at zero.
+
+After reset the whole RAM window is the SRAM part. Rows that held cache
+lines before the reset keep those bytes, and you should treat them as
+undefined.
+
+Software rules
+--------------
+
+Clearing an attribute bit does not flush the lines already cached from the
+region. Before you clear a bit, run a writeback-invalidate over the region,
+because a line left valid would later hit with stale data once the bit is
+set again. A block command covers at most 65,535 words, so for a whole
+16 MB region a global writeback-invalidate is usually faster.
+
+After a change of SIZE, and after reset, the rows of the SRAM part that
+were cache before hold undefined data. Write them before you read them.
+
+Controller cycle diagrams
+-------------------------
+
+Each row is one cycle. A request shown with its grant transfers in that
+cycle. "Bank at the edge" names the user of a bank at the rising edge that
+ends the cycle. Addresses are RAM window offsets at cache size 0 unless
+marked external.
+
+Load hits on both ports
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Each port loads three doublewords, a0 to a2 on port A and b0 to b2 on port
+B. a0 (0x000) and b0 (0x008) are in banks 0 and 1. a1 and b1 are cache hits
+on external doublewords 0 and 1 of their lines, claiming banks 0 and 4, and
+1 and 5. a2 (0x010) and b2 (0x018) are in banks 2 and 3. No two claims
+meet, so nothing stalls.
+
+::
+
+   cycle  da_req  da_gnt  db_req  db_gnt  banks at the edge    da_rvalid  db_rvalid  l1d_stall
+     1    1 a0    1       1 b0    1       a0: 0     b0: 1      0          0          0
+     2    1 a1    1       1 b1    1       a1: 0, 4  b1: 1, 5   0          0          0
+     3    1 a2    1       1 b2    1       a2: 2     b2: 3      1 a0       1 b0       0
+     4    0       1       0       1                            1 a1       1 b1       0
+     5    0       1       0       1                            1 a2       1 b2       0
+
+Bank conflict
+~~~~~~~~~~~~~
+
+Both ports load from bank 3 in cycle 1, port A from 0x018 and port B from
+0x058. Port A's load is older and reads at the edge. Port B's load waits,
+runs C0 again in cycle 2, and returns one cycle late. Port B's grant is low
+in cycle 2, so its next load (0x060, bank 4) transfers in cycle 3.
+
+::
+
+   cycle  da_req     da_gnt  db_req     db_gnt  bank 3 at the edge  da_rvalid  db_rvalid
+     1    1 0x018    1       1 0x058    1       A load 0x018        0          0
+     2    0          1       1 0x060    0       B load 0x058        0          0
+     3    0          1       1 0x060    1                           1 0x018    0
+     4    0          1       0          1                           0          1 0x058
+     5    0          1       0          1                           0          1 0x060
+
+Store yielding its write edge
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Both ports store to bank 3 in cycle 1, port A to 0x018 and port B to 0x058,
+and port B loads 0x058 in cycle 2. Both stores and the load claim bank 3 at
+the edge that ends cycle 2. Port A's store is the oldest and writes. Port
+B's store yields and writes at the next edge, ahead of the younger load,
+which therefore returns the bytes just stored. Port B's grant is low while
+its store or load waits. Port A's load of 0x020 (bank 4) is not affected.
+
+::
+
+   cycle  da_req        da_gnt  db_req        db_gnt  bank 3 at the edge  da_rvalid  db_rvalid
+     1    1 st 0x018    1       1 st 0x058    1                           0          0
+     2    1 ld 0x020    1       1 ld 0x058    1       A store 0x018       0          0
+     3    0             1       0             0       B store 0x058       0          0
+     4    0             1       0             0       B load 0x058        1 0x020    0
+     5    0             1       0             1                           0          0
+     6    0             1       0             1                           0          1 0x058
+
+Load miss with a dirty victim
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Port A loads the cacheable external doubleword X in cycle 1, and port B
+loads s0 from the SRAM part in the same cycle. X misses, and the way that
+the LRU bit names holds the dirty line V. Both ports are granted again in
+cycle 2 (a1 and b1). s0 is younger than X because port A comes first in one
+cycle, so s0, a1 and b1 are all cancelled and held. The write queue is empty
+when the miss runs, so the fill is requested at once, followed by the
+victim's write line. X returns from the first fill beat.
+
+The rows from cycle 3 on are an example. Their number depends on the
+shared-memory side and on the controller's sequencing. What is specified is
+that ``l1d_stall`` rises and the grants fall in cycle 3, the order of the
+requests, the return of X no later than the cycle after completion, the
+replay in grant order, and that the grants rise only after the last held
+access has passed C0.
+
+::
+
+   cycle  da_gnt  db_gnt  l1d_stall  request accepted      response accepted    dX_rvalid     note
+     1    1 X     1 s0    0                                                                   C0 of X and s0
+     2    1 a1    1 b1    0                                                                   X misses in M1
+     3    0       0       1                                                                   s0, a1, b1 held, V read
+     4    0       0       1          read line X
+     5    0       0       1          write line V, beat 0
+     6    0       0       1          write line V, beat 1
+     7    0       0       1          write line V, beat 2
+     8    0       0       1          write line V, beat 3
+     9    0       0       1                                read line X, beat 0
+    10    0       0       1                                read line X, beat 1
+    11    0       0       1                                read line X, beat 2  A: X
+    12    0       0       1                                read line X, beat 3
+    13    0       0       1                                write line V                       line X valid, done
+    14    0       0       0                                                                   a1 and s0 in C0
+    15    0       0       0                                                                   b1 in C0
+    16    1       1       0                                                     A: a1, B: s0
+    17    1       1       0                                                     B: b1
