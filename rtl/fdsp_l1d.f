@@ -14,5 +14,6 @@ fdsp_l1d_port.sv
 fdsp_l1d_mpu.sv
 fdsp_l1d_regs.sv
 fdsp_l1d_maint.sv
+fdsp_l1d_wqueue.sv
 fdsp_l1d_miss.sv
 fdsp_l1d.sv
