@@ -1757,19 +1757,24 @@ blocking operation in the same way.
    * - Store with the write buffer full
      - The store has been posted
    * - Store to MAINT_CMD
-     - The walk is done and every write line it created has received its
-       response (see Maintenance)
+     - The walk is done and every write queued before or during it has
+       received its response (see Maintenance)
    * - Store to SIZE
-     - The writeback-invalidate at the old size is done, each of its write
-       lines has received its response, and the new size is in effect
+     - The writeback-invalidate at the old size is done, every write queued
+       before or during it has received its response, and the new size is in
+       effect
 
 A blocking load returns its data at the latest in the cycle after its
 operation completes.
 
 The write buffer holds four posted stores of one doubleword each, with their
 byte enables, and never merges them. An entry is taken at the edge at which
-the posting store wins its banks and freed when its write doubleword
-request is accepted, and a freed entry can be used from the next cycle on.
+the posting store wins its banks. The oldest write moves from the queue into
+the request register of the shared-memory port, which offers it from the
+next cycle until it is accepted. A write buffer entry is freed at the edge
+at which its write moves into the request register, so one more store can
+wait there beside four full entries, and a freed entry can be used from the
+next cycle on.
 When two stores post at one edge and one entry is free, the older store
 takes it and the younger one blocks.
 
@@ -1963,7 +1968,8 @@ waiting for four write beats.
 
 ``sm_rsp_err`` on any beat marks the whole response as failed. A failed
 fill leaves the line invalid, the load returns the doubleword from the beat
-that carried it, and a fault of cause 5 is recorded. A failed uncached load
+that carried it, the LRU bit of the set is left as it was, and a fault of
+cause 5 is recorded. A failed uncached load
 returns the data received and records cause 6. A failed write records cause
 7 and has no other effect.
 
@@ -2188,8 +2194,10 @@ the lines through the tags whatever the attribute bits say, so it also
 reaches lines of a region whose bit is already clear. Every dirty line that
 a writeback command walks becomes one write line, in walk order, behind
 every write already queued. A command completes after its walk is done and
-every write line it created has received its response. At cache size 0
-there is nothing to walk.
+every write queued before or during it, its own write lines included, has
+received its response. At cache size 0 there is nothing to walk, and a
+command, like MAINT_CMD values 0 and 4, completes two cycles after it
+starts.
 
 Where requests meet in the controller
 -------------------------------------
