@@ -1,0 +1,2 @@
+fakeram_512x8.sv
+fakeram7_256x32.sv
