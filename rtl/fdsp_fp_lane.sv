@@ -18,9 +18,6 @@ module fdsp_fp_lane
   localparam logic [1:0] FP_SUB = OP_FSUB2[1:0];
   localparam logic [1:0] FP_INTSP = OP_INTSP[1:0];
   localparam logic [1:0] FP_SPINT = OP_SPINT[1:0];
-  localparam logic [1:0] RM_NEAREST = 2'd0;
-  localparam logic [1:0] RM_DOWN = 2'd2;
-  localparam logic [1:0] RM_UP = 2'd3;
   localparam logic [7:0] EXP_MAX = 8'hFF;
   localparam logic [7:0] EXP_INT_TOP = 8'd157;
   localparam logic [7:0] EXP_INT_LIMIT = 8'd158;
@@ -38,26 +35,6 @@ module fdsp_fp_lane
     SPECIAL_INF,
     SPECIAL_INT
   } special_e;
-
-  function automatic logic round_up(input logic [1:0] mode, input logic neg, input logic lsb,
-                                    input logic half, input logic below);
-    case (mode)
-      RM_NEAREST: return half && (below || lsb);
-      RM_DOWN: return neg && (half || below);
-      RM_UP: return !neg && (half || below);
-      default: return 1'b0;
-    endcase
-  endfunction
-
-  // Add one with a prefix tree of carries, so that the rounding add takes five gate levels
-  function automatic logic [30:0] plus_one(input logic [30:0] value);
-    logic [30:0] ones;
-    ones = value;
-    for (int step = 1; step < 31; step = step * 2) begin
-      for (int i = 30; i >= step; i--) ones[i] = ones[i] & ones[i-step];
-    end
-    return value ^ {ones[29:0], 1'b1};
-  endfunction
 
   function automatic logic [5:0] leading_zeros(input logic [31:0] value);
     logic [5:0] count;
@@ -139,7 +116,7 @@ module fdsp_fp_lane
     e1_sub = eff_sub;
     e1_exp = big_eff;
     e1_sign = big_sign;
-    e1_zero_sign = eff_sub ? (rm == RM_DOWN) : big_sign;
+    e1_zero_sign = eff_sub ? (rm == FPCR_RM_DOWN) : big_sign;
     e1_to_int = 1'b0;
     e1_special = add_nan ? SPECIAL_NAN : (a_inf || b_inf) ? SPECIAL_INF : SPECIAL_NONE;
     e1_invalid = a_snan || b_snan || (a_inf && b_inf && eff_sub);
@@ -361,8 +338,8 @@ module fdsp_fp_lane
   logic inexact;
 
   assign huge = !e4_subnormal && (norm_exp > 9'd254 || rounded[30:23] == EXP_MAX);
-  assign to_infinity = e4_rm == RM_NEAREST || (e4_rm == RM_UP && !e4_sign) ||
-      (e4_rm == RM_DOWN && e4_sign);
+  assign to_infinity = e4_rm == FPCR_RM_NEAREST || (e4_rm == FPCR_RM_UP && !e4_sign) ||
+      (e4_rm == FPCR_RM_DOWN && e4_sign);
   assign rounded_result = huge ? {e4_sign, to_infinity ? INFINITY : MAX_FINITE} :
       {e4_sign, rounded};
   assign overflow = huge;

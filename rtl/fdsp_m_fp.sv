@@ -33,34 +33,6 @@ module fdsp_m_fp
   localparam int unsigned MANT_BITS = 24;
   localparam int unsigned DENORM_MAX = 26;
   localparam int unsigned SHIFTED_BITS = SIG_BITS + DENORM_MAX;
-  localparam logic [1:0] RM_NEAREST = 2'd0;
-  localparam logic [1:0] RM_ZERO = 2'd1;
-  localparam logic [1:0] RM_DOWN = 2'd2;
-  localparam logic [1:0] RM_UP = 2'd3;
-
-  function automatic logic round_up(input logic [1:0] mode, input logic negative,
-                                    input logic odd, input logic half, input logic below);
-    case (mode)
-      RM_NEAREST: return half && (below || odd);
-      RM_DOWN: return negative && (half || below);
-      RM_UP: return !negative && (half || below);
-      RM_ZERO: return 1'b0;
-      default: return 1'b0;
-    endcase
-  endfunction
-
-  // Add one through a Kogge-Stone chain of ANDs, so that the carry takes five gate levels and
-  // not a ripple through the whole field
-  function automatic logic [30:0] plus_one(input logic [30:0] value);
-    logic [30:0] ones;
-    ones = value;
-    for (int span = 1; span < 31; span = 2 * span) begin
-      for (int bit_index = 30; bit_index >= span; bit_index--) begin
-        ones[bit_index] = ones[bit_index] & ones[bit_index-span];
-      end
-    end
-    return value ^ {ones[29:0], 1'b1};
-  endfunction
 
   typedef enum logic [1:0] {
     KIND_FINITE,
@@ -292,8 +264,8 @@ module fdsp_m_fp
 
     // Overflow and the final pattern
     assign huge = exp > 10'sd254 || (!pick.subnormal && rounded[30:23] == 8'hFF);
-    assign to_infinity = e4_rm == RM_NEAREST || (e4_rm == RM_UP && !sign) ||
-        (e4_rm == RM_DOWN && sign);
+    assign to_infinity = e4_rm == FPCR_RM_NEAREST || (e4_rm == FPCR_RM_UP && !sign) ||
+        (e4_rm == FPCR_RM_DOWN && sign);
     assign finite = huge ? {sign, to_infinity ? INFINITY : MAX_FINITE} : {sign, rounded};
     assign overflow = huge;
     assign inexact = huge || guard || rest;

@@ -268,6 +268,11 @@ package fdsp_pkg;
   localparam int unsigned FPCR_FLAGS_LO = 4;
   localparam int unsigned FP_FLAGS_W = 4;
 
+  // FPCR rounding modes
+  localparam logic [FPCR_RM_W-1:0] FPCR_RM_NEAREST = 2'd0;
+  localparam logic [FPCR_RM_W-1:0] FPCR_RM_DOWN = 2'd2;
+  localparam logic [FPCR_RM_W-1:0] FPCR_RM_UP = 2'd3;
+
   // Interrupt flag bit of NMI in IFR, ISR and ICR
   localparam int unsigned IFR_NMI = 1;
 
@@ -1007,6 +1012,30 @@ package fdsp_pkg;
       W128: return (res_num[4:2] == num[4:2]) && (word == num[1:0]);
       default: return 1'b0;
     endcase
+  endfunction
+
+  // Binary32 rounding increment from the kept LSB, the guard bit and the bits below it
+  function automatic logic round_up(input logic [FPCR_RM_W-1:0] mode, input logic negative,
+                                    input logic odd, input logic half, input logic below);
+    case (mode)
+      FPCR_RM_NEAREST: return half && (below || odd);
+      FPCR_RM_DOWN: return negative && (half || below);
+      FPCR_RM_UP: return !negative && (half || below);
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  // Add one with a prefix tree of carries, so that the rounding add takes five gate levels
+  // instead of a ripple through the whole field
+  function automatic logic [30:0] plus_one(input logic [30:0] value);
+    logic [30:0] ones;
+    ones = value;
+    for (int span = 1; span < 31; span = 2 * span) begin
+      for (int bit_index = 30; bit_index >= span; bit_index--) begin
+        ones[bit_index] = ones[bit_index] & ones[bit_index-span];
+      end
+    end
+    return value ^ {ones[29:0], 1'b1};
   endfunction
 
 endpackage
