@@ -1,0 +1,3 @@
+fdsp_l1d_miss_checker.sv
+fdsp_l1d_regs_checker.sv
+fdsp_l1d_top_checker.sv
