@@ -22,7 +22,6 @@ package fdsp_l1d_ref_pkg;
     logic [7:0]  known;
     logic [7:0]  has_alt;
     logic [63:0] alt;
-    logic [63:0] ignore;
   } cell_t;
 
   // Expected load data
@@ -42,20 +41,10 @@ package fdsp_l1d_ref_pkg;
     logic [63:0]  strobe;
     logic [511:0] alt;
     logic [63:0]  has_alt;
-    int           pair;
     bit           err;
     longint       cycle;
     string        what;
   } sm_request_t;
-
-  // Where a store went, for the alternatives of a same-cycle pair
-  typedef enum int {
-    ROUTE_NONE,
-    ROUTE_SRAM,
-    ROUTE_LINE,
-    ROUTE_POSTED,
-    ROUTE_REG
-  } route_e;
 
   // Hashing shared by the reference model and the shared-memory model
   function automatic logic [31:0] mix32(logic [31:0] value);
@@ -92,7 +81,7 @@ package fdsp_l1d_ref_pkg;
     return {mix32(key + 1), mix32(key + 2), mix32(key + 3), mix32(key + 4)};
   endfunction
 
-  // Writes are planned by their content, so a same-cycle pair that leaves in either order keeps its plan
+  // Writes are planned by their content
   function automatic bit write_error(int unsigned seed, int epoch, int percent, logic [31:3] addr,
                                      logic [511:0] data, logic [63:0] strobe);
     logic [31:0] key;
@@ -114,7 +103,6 @@ package fdsp_l1d_ref_pkg;
     slot.known = '1;
     slot.has_alt = '0;
     slot.alt = '0;
-    slot.ignore = '0;
     return slot;
   endfunction
 
@@ -131,12 +119,9 @@ package fdsp_l1d_ref_pkg;
   // Whether seen data is allowed by a slot, on the bytes in care
   function automatic bit cell_matches(cell_t slot, logic [63:0] seen, logic [7:0] care);
     for (int index = 0; index < 8; index++) begin
-      logic [7:0] ignore;
-      ignore = slot.ignore[8*index+:8];
       if (!care[index] || !slot.known[index]) continue;
-      if ((seen[8*index+:8] | ignore) === (slot.value[8*index+:8] | ignore)) continue;
-      if (slot.has_alt[index] && (seen[8*index+:8] | ignore) === (slot.alt[8*index+:8] | ignore))
-        continue;
+      if (seen[8*index+:8] === slot.value[8*index+:8]) continue;
+      if (slot.has_alt[index] && seen[8*index+:8] === slot.alt[8*index+:8]) continue;
       return 1'b0;
     end
     return 1'b1;
@@ -148,8 +133,6 @@ package fdsp_l1d_ref_pkg;
     int read_error_percent = 0;
     int write_error_percent = 0;
     bit free_pairs = 1'b1;
-    bit size_clears_lru = 1'b1;
-    bit failed_fill_updates_lru = 1'b1;
 
     // Configuration registers
     logic [2:0] size_code;
@@ -192,8 +175,6 @@ package fdsp_l1d_ref_pkg;
     sm_request_t predicted[$];
     int epoch = 0;
     int ordinal = 0;
-    int pair_tag = 0;
-    int current_pair = 0;
 
     // Accounting
     longint now;
@@ -208,10 +189,6 @@ package fdsp_l1d_ref_pkg;
     int maintenance_lines = 0;
     int size_changes = 0;
     int unknown_record_reads = 0;
-    route_e last_route;
-    int last_index;
-    int last_way;
-    int last_set;
     bit last_took_effect;
 
     function new();
@@ -220,7 +197,6 @@ package fdsp_l1d_ref_pkg;
         sram[index].known = '0;
         sram[index].has_alt = '0;
         sram[index].alt = '0;
-        sram[index].ignore = '0;
       end
       reset_state();
     endfunction
@@ -374,7 +350,6 @@ package fdsp_l1d_ref_pkg;
     // Shared-memory requests
     function void predict(sm_request_t request, bit unsettled_error = 1'b0);
       request.cycle = now;
-      request.pair = current_pair;
       predicted.push_back(request);
       awaiting.push_back(unsettled_error);
       if (unsettled_error) async_unsettled++;
@@ -491,12 +466,11 @@ package fdsp_l1d_ref_pkg;
                    $sformatf("victim of a miss of port %s", access.port == PORT_A ? "A" : "B"));
       end
 
-      // Install the line, or leave the way invalid after an error
+      // Install the line, or leave the way invalid and the LRU bit as it was after an error
       if (error_beats != 0) begin
         record(access.addr, access.port, 1'b0, CAUSE_FILL_ERROR, '0);
         valid[victim][set] = 1'b0;
         dirty[victim][set] = 1'b0;
-        if (failed_fill_updates_lru) lru[set] = ~victim[0];
       end else begin
         valid[victim][set] = 1'b1;
         dirty[victim][set] = 1'b0;
@@ -590,7 +564,7 @@ package fdsp_l1d_ref_pkg;
           valid[way][set] = 1'b0;
           dirty[way][set] = 1'b0;
         end
-        if (size_clears_lru) lru[set] = 1'b0;
+        lru[set] = 1'b0;
       end
       old_base = base_row(size_code);
       size_code = size_clamp(code);
@@ -657,28 +631,17 @@ package fdsp_l1d_ref_pkg;
       undefined = offset >= REG_DEFINED_END;
       if (undefined) begin
         access_fault(access.addr, access.port, access.we, CAUSE_UNDEFINED_REG, '0);
-        if (!access.we) result.known = 8'hFF & {{4{|access.be[7:4]}}, {4{|access.be[3:0]}}};
+        if (!access.we) result.known = '1;
         return result;
       end
 
-      // Read both halves before any write of this access
+      // A load returns the whole doubleword
       if (!access.we) begin
-        for (int half = 0; half < 2; half++) begin
-          if (|access.be[4*half+:4]) begin
-            result.value[32*half+:32] = read_register(offset + 12'(4 * half));
-            result.known[4*half+:4] = 4'hF;
-            if (offset + 12'(4 * half) == REG_FAULT_INFO || offset + 12'(4 * half) == REG_FAULT_ADDR)
-              begin
-              // A cleared record keeps its old fields, which are left unchecked
-              if (record_read_unsure(access.port)) begin
-                result.known[4*half+:4] = 4'h0;
-                unknown_record_reads++;
-              end else if (!fault_valid) begin
-                if (offset + 12'(4 * half) == REG_FAULT_ADDR) result.known[4*half+:4] = 4'h0;
-                else result.ignore[32*half+:32] = 32'hFFFF_FFFC;
-              end
-            end
-          end
+        result.value = {read_register(offset + 12'd4), read_register(offset)};
+        result.known = '1;
+        if (offset == REG_FAULT_ADDR && record_read_unsure(access.port)) begin
+          result.known = '0;
+          unknown_record_reads++;
         end
         return result;
       end
@@ -702,7 +665,6 @@ package fdsp_l1d_ref_pkg;
       logic [3:0] region;
       logic [31:0] byte_addr;
       logic [31:0] offset;
-      last_route = ROUTE_NONE;
       last_took_effect = 1'b0;
       now = access.cycle;
       byte_addr = {access.addr, 3'b0};
@@ -725,16 +687,13 @@ package fdsp_l1d_ref_pkg;
           access_fault(access.addr, access.port, access.we, CAUSE_ABOVE_SRAM, '0);
           return result;
         end
-        last_route = ROUTE_SRAM;
-        last_index = int'(offset >> 3);
         last_took_effect = 1'b1;
-        if (access.we) sram[last_index] = write_cell(sram[last_index], access.wdata, access.be);
-        return sram[last_index];
+        if (access.we) sram[offset>>3] = write_cell(sram[offset>>3], access.wdata, access.be);
+        return sram[offset>>3];
       end
 
       // Register window
       if (in_reg_window(access.addr)) begin
-        last_route = ROUTE_REG;
         last_took_effect = 1'b1;
         return register_access(access);
       end
@@ -748,9 +707,6 @@ package fdsp_l1d_ref_pkg;
         if (way >= 0) begin
           hits++;
           lru[set] = ~way[0];
-          last_route = ROUTE_LINE;
-          last_way = way;
-          last_set = set;
           last_took_effect = 1'b1;
           if (access.we) begin
             line[way][set][access.addr[5:3]] =
@@ -765,7 +721,6 @@ package fdsp_l1d_ref_pkg;
 
       // External, posted store or uncached load
       if (access.we) begin
-        last_route = ROUTE_POSTED;
         last_took_effect = 1'b1;
         post_store(access);
         return result;
@@ -810,51 +765,84 @@ package fdsp_l1d_ref_pkg;
       return slot;
     endfunction
 
-    // Apply a same-cycle pair, A then B, with the other order's data allowed where it differs
+    // Access fault that an access would record now, without side effects
+    function cause_e fault_of(access_t access);
+      bit read_allowed;
+      bit write_allowed;
+      logic [3:0] region;
+      protection(access.addr, read_allowed, write_allowed, region);
+      if (access.we ? !write_allowed : !read_allowed)
+        return access.we ? CAUSE_WRITE_DENIED : CAUSE_READ_DENIED;
+      if (in_ram_window(access.addr) && {access.addr, 3'b0} - RAM_BASE >= sram_bytes())
+        return CAUSE_ABOVE_SRAM;
+      if (in_reg_window(access.addr) && {access.addr[11:3], 3'b0} >= REG_DEFINED_END)
+        return CAUSE_UNDEFINED_REG;
+      return CAUSE_NONE;
+    endfunction
+
+    // Whether an access would start a blocking operation, the full write buffer aside
+    function bit blocks(access_t access);
+      if (fault_of(access) != CAUSE_NONE) return 1'b0;
+      if (in_reg_window(access.addr))
+        return access.we && reg_store_blocks(access.addr[11:3], access.be);
+      if (in_ram_window(access.addr) || access.we) return 1'b0;
+      if (!cacheable(access.addr)) return 1'b1;
+      return lookup(access.addr, int'(set_of(size_code, access.addr))) < 0;
+    endfunction
+
+    function bit writes_register(access_t access);
+      return access.we && in_reg_window(access.addr) && fault_of(access) == CAUSE_NONE;
+    endfunction
+
+    function bit clears_record(access_t access);
+      return writes_register(access) && access.addr[11:3] == REG_FAULT_CLEAR[11:3] &&
+          access.be[7:4] != 0;
+    endfunction
+
+    function bit reads_record(access_t access);
+      return !access.we && in_reg_window(access.addr) && access.addr[11:3] == REG_FAULT_ADDR[11:3];
+    endfunction
+
+    // Apply a same-cycle pair. Port A goes first, except where port B must see the registers or the
+    // record as they were before port A's M1: a register write of A that does not block, and a
+    // fault of A next to a read or clear of the record by B. A load and a store of one doubleword
+    // may take effect in either order.
     function void apply_pair(access_t access_a, access_t access_b, output cell_t result_a,
                              output cell_t result_b);
       logic [7:0] overlap;
       cell_t before_b;
+      bit b_first;
       bit a_effect;
-      overlap = (access_a.addr == access_b.addr) ? (access_a.be & access_b.be) : 8'h00;
-      if (!free_pairs || overlap == 0 || (!access_a.we && !access_b.we) ||
-          in_reg_window(access_a.addr)) begin
-        pair_tag++;
-        current_pair = pair_tag;
-        result_a = apply(access_a);
+      b_first = 1'b0;
+      if (!blocks(access_a)) begin
+        if (writes_register(access_a) && !(clears_record(access_a) && fault_of(access_b) != CAUSE_NONE))
+          b_first = 1'b1;
+        if (fault_of(access_a) != CAUSE_NONE && (reads_record(access_b) || clears_record(access_b)))
+          b_first = 1'b1;
+      end
+      if (b_first) begin
         result_b = apply(access_b);
-        current_pair = 0;
+        result_a = apply(access_a);
         return;
       end
-      pair_tag++;
-      current_pair = pair_tag;
+
+      overlap = (access_a.addr == access_b.addr) ? (access_a.be & access_b.be) : 8'h00;
+      if (!free_pairs || overlap == 0 || access_a.we == access_b.we || in_reg_window(access_a.addr))
+      begin
+        result_a = apply(access_a);
+        result_b = apply(access_b);
+        return;
+      end
       before_b = peek(access_b);
       result_a = apply(access_a);
       a_effect = last_took_effect;
       result_b = apply(access_b);
-      current_pair = 0;
 
       // A load and B store: A may see B's bytes
-      if (!access_a.we && access_b.we && last_took_effect)
-        result_a = add_alt(result_a, access_b.wdata, overlap);
+      if (!access_a.we && last_took_effect) result_a = add_alt(result_a, access_b.wdata, overlap);
 
       // A store and B load: B may see the bytes from before A
-      if (access_a.we && !access_b.we && a_effect)
-        result_b = add_alt(result_b, before_b.value, overlap & before_b.known);
-
-      // Two stores: A's bytes may be the last
-      if (access_a.we && access_b.we && a_effect && last_took_effect) begin
-        case (last_route)
-          ROUTE_SRAM: sram[last_index] = add_alt(sram[last_index], access_a.wdata, overlap);
-          ROUTE_LINE:
-          line[last_way][last_set][access_b.addr[5:3]] =
-              add_alt(line[last_way][last_set][access_b.addr[5:3]], access_a.wdata, overlap);
-          ROUTE_POSTED:
-          if (external.exists(access_b.addr))
-            external[access_b.addr] = add_alt(external[access_b.addr], access_a.wdata, overlap);
-          default: ;
-        endcase
-      end
+      if (access_a.we && a_effect) result_b = add_alt(result_b, before_b.value, overlap & before_b.known);
     endfunction
 
     // Reset of the controller. The caller passes the SRAM doublewords whose stores may not have

@@ -197,7 +197,6 @@ module fdsp_l1d_shm_model
     request.strobe = '0;
     request.alt = '0;
     request.has_alt = '0;
-    request.pair = 0;
     request.what = "";
     case (sm_kind_e'(kind))
       SM_READ_LINE, SM_READ_DWORD: begin

@@ -1,4 +1,5 @@
 -F ../../rtl/fdsp_l1d.f
+-F ../../rtl/fdsp_l1d_checkers.f
 +incdir+tests
 +incdir+.
 ../tb/fdsp_tb_pkg.sv

@@ -154,6 +154,7 @@ module fdsp_l1d_tb;
   longint last_stall = -100;
   bit previous_rst_n = 1'b0;
   bit released = 1'b0;
+  int high_edges = 0;
 
   function automatic string port_name(int port);
     return port == PORT_A ? "A" : "B";
@@ -222,28 +223,19 @@ module fdsp_l1d_tb;
   endfunction
 
   function automatic void check_request(sm_request_t seen);
-    int index;
+    sm_request_t want;
     request_checks++;
     if (model.predicted.size() == 0) begin
       fail($sformatf("shared-memory request not predicted: %s", request_text(seen)));
       return;
     end
-    index = 0;
-
-    // The two writes of a same-cycle pair may leave in either order
-    if (!request_matches(model.predicted[0], seen) && model.predicted.size() > 1 &&
-        model.predicted[0].pair != 0 && model.predicted[1].pair == model.predicted[0].pair &&
-        model.predicted[0].kind == SM_WRITE_DWORD && model.predicted[1].kind == SM_WRITE_DWORD &&
-        request_matches(model.predicted[1], seen))
-      index = 1;
-    if (!request_matches(model.predicted[index], seen))
+    want = model.predicted.pop_front();
+    if (!request_matches(want, seen))
       fail($sformatf("shared-memory request %s, expected %s predicted in cycle %0d",
-                     request_text(seen), request_text(model.predicted[0]),
-                     model.predicted[0].cycle));
-    else if (model.predicted[index].err != seen.err)
+                     request_text(seen), request_text(want), want.cycle));
+    else if (want.err != seen.err)
       fail($sformatf("shared-memory request %s answered with error %b, planned %b",
-                     request_text(seen), seen.err, model.predicted[index].err));
-    model.predicted.delete(index);
+                     request_text(seen), seen.err, want.err));
   endfunction
 
   // Reset of the controller as the model sees it. SRAM stores granted in the last cycles, or since
@@ -281,6 +273,11 @@ module fdsp_l1d_tb;
       end
     end else begin
       released = 1'b1;
+      high_edges = previous_rst_n ? high_edges + 1 : 1;
+
+      // Both grants high in the cycle after the first edge out of reset
+      if (high_edges == 2 && (da_gnt !== 1'b1 || db_gnt !== 1'b1))
+        fail($sformatf("grants %b%b in the cycle after the first edge out of reset", da_gnt, db_gnt));
 
       // Outputs known and grants low in stall cycles
       if (previous_rst_n && $isunknown(
