@@ -6,6 +6,9 @@ fdsp_l1d_fault_if.sv
 fdsp_l1d_seq_if.sv
 fdsp_l1d_line_if.sv
 fdsp_l1d_tag_seq_if.sv
+fdsp_l1d_sched_if.sv
+fdsp_l1d_bank_if.sv
+fdsp_l1d_tag_port_if.sv
 fdsp_ram_sp.sv
 fdsp_l1d_data.sv
 fdsp_l1d_tags.sv
