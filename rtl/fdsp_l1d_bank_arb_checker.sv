@@ -1,0 +1,188 @@
+// Bank scheduling checker
+
+module fdsp_l1d_bank_arb_checker
+  import fdsp_l1d_pkg::*;
+#(
+    parameter int unsigned SEQ_BITS  = 4,
+    parameter int unsigned CLAIMANTS = 8,
+    parameter int unsigned SLOTS     = 2
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [SEQ_BITS-1:0] grant_seq,
+    input logic [CLAIMANTS-1:0][BANKS-1:0] claim,
+    input logic [CLAIMANTS-1:0][SEQ_BITS:0] age,
+    input logic [CLAIMANTS-1:0][BANKS-1:0] win,
+    input logic [BANKS-1:0] bank_en,
+    input logic [2*SLOTS-1:0] held_replay,
+    input logic [2*SLOTS-1:0] held_write,
+    input logic [2*SLOTS-1:0][SEQ_BITS:0] held_age,
+    input logic [SLOTS-1:0] slot_valid_a,
+    input logic [SLOTS-1:0] slot_valid_b,
+    input logic gnt_a,
+    input logic gnt_b,
+    input logic stall,
+    input logic [1:0] op_state,
+    input logic start,
+    input logic done,
+    input logic ret_valid,
+    input logic [PORTS-1:0] post_valid,
+    input logic [2:0] wbuf_free,
+    input logic [3:0] accept,
+    input logic [PORTS-1:0] c0_valid,
+    input logic [PORTS-1:0] m1_valid,
+    input logic [PORTS-1:0] m1_cancel,
+    input logic [PORTS-1:0] m1_blocked,
+    input logic [CLAIMANTS-1:0] store_go
+);
+
+  localparam logic [1:0] OP_IDLE = 2'd0;
+  localparam logic [1:0] OP_RUNNING = 2'd2;
+  localparam int unsigned M1_A = 2;
+  localparam int unsigned M1_B = 3;
+  localparam int unsigned SPAN = 2 ** (SEQ_BITS - 1);
+
+  logic [BANKS-1:0][CLAIMANTS-1:0] users;
+  logic [CLAIMANTS-1:0][SEQ_BITS-1:0] distance;
+  logic [BANKS-1:0] oldest_wins;
+  logic spans_ok;
+  logic window;
+
+  // Rank claimants by how many grant cycles ago they were granted, port A first in a cycle
+  always_comb begin
+    spans_ok = 1'b1;
+    for (int i = 0; i < CLAIMANTS; i++) begin
+      distance[i] = grant_seq - age[i][SEQ_BITS:1];
+      if (claim[i] != '0 && distance[i] >= SEQ_BITS'(SPAN)) spans_ok = 1'b0;
+    end
+    for (int s = 0; s < 2 * SLOTS; s++) begin
+      if ((held_replay[s] || held_write[s]) &&
+          (grant_seq - held_age[s][SEQ_BITS:1]) >= SEQ_BITS'(SPAN)) begin
+        spans_ok = 1'b0;
+      end
+    end
+
+    for (int b = 0; b < BANKS; b++) begin
+      oldest_wins[b] = 1'b1;
+      for (int i = 0; i < CLAIMANTS; i++) begin
+        users[b][i] = win[i][b];
+        if (win[i][b]) begin
+          for (int j = 0; j < CLAIMANTS; j++) begin
+            if (claim[j][b] && j != i &&
+                (distance[j] > distance[i] ||
+                 (distance[j] == distance[i] && !age[j][0] && age[i][0]))) begin
+              oldest_wins[b] = 1'b0;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  assign window = start || op_state == OP_RUNNING;
+
+  // One user per bank, the oldest claimant
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank
+    one_user_per_bank :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(users[b]));
+
+    claimed_bank_served :
+    assert property (@(posedge clk) disable iff (!rst_n) (claim[0][b] || claim[1][b] ||
+        claim[2][b] || claim[3][b] || claim[4][b] || claim[5][b] || claim[6][b] ||
+        claim[7][b]) |-> users[b] != '0);
+
+    oldest_claimant_wins :
+    assert property (@(posedge clk) disable iff (!rst_n) oldest_wins[b]);
+  end
+
+  ages_within_span :
+  assert property (@(posedge clk) disable iff (!rst_n) spans_ok);
+
+  // Grants and stall
+  no_grant_in_reset :
+  assert property (@(posedge clk) !rst_n |=> !gnt_a && !gnt_b && !stall);
+
+  grants_low_while_stalled :
+  assert property (@(posedge clk) disable iff (!rst_n) stall |-> !gnt_a && !gnt_b);
+
+  grant_a_low_while_held :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_valid_a != '0 |-> !gnt_a);
+
+  grant_b_low_while_held :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_valid_b != '0 |-> !gnt_b);
+
+  stall_follows_accept :
+  assert property (@(posedge clk) disable iff (!rst_n) accept != '0 |=> stall);
+
+  // Blocking operations, one at a time, with the banks left to the miss unit
+  one_accept :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(accept));
+
+  accept_only_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) accept != '0 |-> op_state == OP_IDLE);
+
+  start_without_waiting_stores :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> held_write == '0);
+
+  done_only_running :
+  assert property (@(posedge clk) disable iff (!rst_n) done |-> op_state == OP_RUNNING);
+
+  return_only_running :
+  assert property (@(posedge clk) disable iff (!rst_n) ret_valid |-> op_state == OP_RUNNING);
+
+  no_port_access_in_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      window |-> bank_en == '0 && c0_valid == '0 && m1_valid == '0 && post_valid == '0);
+
+  // Cancelled and blocked accesses take no effect
+  cancelled_a_no_store :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (m1_cancel[0] || m1_blocked[0]) |-> !store_go[M1_A]);
+
+  cancelled_b_no_store :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (m1_cancel[1] || m1_blocked[1]) |-> !store_go[M1_B]);
+
+  cancel_or_block :
+  assert property (@(posedge clk) disable iff (!rst_n) (m1_cancel & m1_blocked) == '0);
+
+  // Write buffer entries
+  posts_fit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      3'(post_valid[0]) + 3'(post_valid[1]) <= wbuf_free);
+
+endmodule
+
+bind fdsp_l1d_bank_arb fdsp_l1d_bank_arb_checker #(
+    .SEQ_BITS (SEQ_BITS),
+    .CLAIMANTS(CLAIMANTS),
+    .SLOTS    (SLOTS)
+) u_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .grant_seq(grant_seq),
+    .claim(claim),
+    .age(age),
+    .win(win),
+    .bank_en(bank.en),
+    .held_replay(held_replay),
+    .held_write(held_write),
+    .held_age(held_age),
+    .slot_valid_a(sched_a.slot_valid),
+    .slot_valid_b(sched_b.slot_valid),
+    .gnt_a(sched_a.gnt),
+    .gnt_b(sched_b.gnt),
+    .stall(stall),
+    .op_state(op_state),
+    .start(seq.start),
+    .done(seq.done),
+    .ret_valid(seq.ret_valid),
+    .post_valid(seq.post_valid),
+    .wbuf_free(seq.wbuf_free),
+    .accept(accept),
+    .c0_valid({sched_b.c0_valid, sched_a.c0_valid}),
+    .m1_valid({sched_b.m1_valid, sched_a.m1_valid}),
+    .m1_cancel(m1_cancel),
+    .m1_blocked(m1_blocked),
+    .store_go(store_go)
+);
