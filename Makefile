@@ -14,6 +14,13 @@ SDC := syn/fdsp_cluster.sdc
 TIMING_GROUPS := syn/fdsp_cluster_groups.tcl
 MUTANT_TABLE := dv/mutants/mutants.tsv
 
+# L1 data memory controller
+L1D_TOP := fdsp_l1d
+L1D_LIST := rtl/fdsp_l1d.f
+L1D_CHECKER_LIST := rtl/fdsp_l1d_checkers.f
+L1D_MACRO_LIST := dv/macros/macros.f
+L1D_MACRO_DEFINE := FDSP_RAM_MACROS
+
 SIMULATORS := sim verilator
 SOURCES := $(shell find rtl dv -type f \( -name '*.sv' -o -name '*.svh' -o -name '*.f' -o -name '*.vlt' \))
 
@@ -56,6 +63,22 @@ lint:
 	  gcc -std=c99 -Wall -Wextra -pedantic -Werror -fsyntax-only -Isw -x c -
 	printf '#include "fdsp_regs.h"\ntypedef int fdsp_regs_used;\n' | \
 	  g++ -Wall -Wextra -pedantic -Werror -fsyntax-only -Isw -x c++ -
+	$(call check_list,$(L1D_LIST))
+	@echo "lint: Verilator, controller's shipped build"
+	verilator --lint-only -Wall --quiet --top-module $(L1D_TOP) $(VLT_WAIVERS) -F $(L1D_LIST)
+	@echo "lint: slang, controller's shipped build"
+	slang -q --top $(L1D_TOP) -Wextra -Werror -F $(SLANG_WAIVERS) -F $(L1D_LIST)
+	$(call check_list,$(L1D_CHECKER_LIST))
+	@echo "lint: Verilator, controller with checkers"
+	verilator --lint-only -Wall --quiet --top-module $(L1D_TOP) $(VLT_WAIVERS) -F $(L1D_LIST) -F $(L1D_CHECKER_LIST)
+	@echo "lint: slang, controller with checkers"
+	slang -q --top $(L1D_TOP) -Wextra -Werror -F $(SLANG_WAIVERS) -F $(L1D_LIST) -F $(L1D_CHECKER_LIST)
+	$(call check_list,$(L1D_MACRO_LIST))
+	@echo "lint: Verilator, controller with RAM macros"
+	verilator --lint-only -Wall --quiet +define+$(L1D_MACRO_DEFINE) --top-module $(L1D_TOP) $(VLT_WAIVERS) \
+	  -F $(L1D_LIST) -F $(L1D_MACRO_LIST)
+	@echo "lint: slang, controller with RAM macros"
+	slang -q -D $(L1D_MACRO_DEFINE) --top $(L1D_TOP) -Wextra -Werror -F $(SLANG_WAIVERS) -F $(L1D_LIST) -F $(L1D_MACRO_LIST)
 	@echo "lint: clean"
 
 elab:
@@ -63,6 +86,9 @@ elab:
 	@mkdir -p $(BUILD)
 	@echo "elab: reading $(TOP) as synthesis does"
 	@$(call ELAB_CHECK,$(TOP),$(RTL_LIST),$(BUILD)/elab.log)
+	$(call check_list,$(L1D_LIST))
+	@echo "elab: reading $(L1D_TOP) as synthesis does"
+	@$(call ELAB_CHECK,$(L1D_TOP),$(L1D_LIST),$(BUILD)/elab_l1d.log)
 	@echo "elab: clean"
 
 # Synthesis for ASAP7 at the slow corner, RVT cells
