@@ -63,6 +63,11 @@ lint:
 	  gcc -std=c99 -Wall -Wextra -pedantic -Werror -fsyntax-only -Isw -x c -
 	printf '#include "fdsp_regs.h"\ntypedef int fdsp_regs_used;\n' | \
 	  g++ -Wall -Wextra -pedantic -Werror -fsyntax-only -Isw -x c++ -
+	@echo "lint: controller register header as C99 and C++"
+	printf '#include "fdsp_l1d_regs.h"\ntypedef int fdsp_l1d_regs_used;\n' | \
+	  gcc -std=c99 -Wall -Wextra -pedantic -Werror -fsyntax-only -Isw -x c -
+	printf '#include "fdsp_l1d_regs.h"\ntypedef int fdsp_l1d_regs_used;\n' | \
+	  g++ -Wall -Wextra -pedantic -Werror -fsyntax-only -Isw -x c++ -
 	$(call check_list,$(L1D_LIST))
 	@echo "lint: Verilator, controller's shipped build"
 	verilator --lint-only -Wall --quiet --top-module $(L1D_TOP) $(VLT_WAIVERS) -F $(L1D_LIST)

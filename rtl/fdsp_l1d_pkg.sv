@@ -7,8 +7,8 @@ package fdsp_l1d_pkg;
   localparam int unsigned RAM_BYTES = 32768;
   localparam logic [31:0] REG_BASE = 32'h0002_0000;
   localparam int unsigned REG_BYTES = 4096;
-  localparam int unsigned RAM_OFFSET_BITS = 15;
-  localparam int unsigned REG_OFFSET_BITS = 12;
+  localparam int unsigned RAM_OFFSET_BITS = $clog2(RAM_BYTES);
+  localparam int unsigned REG_OFFSET_BITS = $clog2(REG_BYTES);
 
   // RAM organization
   localparam int unsigned BANKS = 8;
@@ -152,7 +152,7 @@ package fdsp_l1d_pkg;
 
   // SRAM part: rows below the cache, 512 at size 0
   function automatic logic row_in_sram(logic [2:0] code, row_t row);
-    return {1'b0, row} < (10'(ROWS) - 10'({sets_of(code), 1'b0}));
+    return {1'b0, row} < (10'(ROWS) - {sets_of(code), 1'b0});
   endfunction
 
   // Row of a line of way w in set s
