@@ -1685,6 +1685,25 @@ always lives in one bank, or at an external address in one pair of banks,
 oldest first at the banks keeps grant order for every two accesses that can
 touch the same bytes.
 
+The banks alone do not order what accesses share beyond their bytes: the
+cache's line state, the write queue, the registers and the fault record.
+The controller therefore keeps every such effect in grant order as well.
+An access in M1 is cancelled, held and run again from C0 when one of these
+holds:
+
+* an older access of either port waits in a held entry (to run C0 again,
+  or a store waiting for its edge), and either the access in M1 is a
+  register access or records a fault, or both accesses are external
+* an older access in the same M1 is cancelled, and the younger one is a
+  register access, records a fault, or is external like the older one
+* the older access in the same M1 writes a register, or it and the
+  younger one both access a register or record a fault
+
+Effects of two accesses in one M1 (line state updates, posts, faults)
+are applied oldest first. Accesses of the SRAM part that record no fault
+are never cancelled for this, so a bank conflict between them still delays
+only the younger access.
+
 The design targets for throughput are these:
 
 * Each port takes one access per cycle, and loads of the SRAM part and
@@ -1881,8 +1900,8 @@ Replacement
 
 Each set has one LRU bit, which names the way to replace next. Every load
 hit, store hit and fill of way *w* sets the bit to NOT *w*. When both ports
-hit one set in one M1, port A's update is applied first and port B's
-second, so port B's way ends most recently used. A load miss replaces the
+hit one set in one M1, the older access's update is applied first, so
+port B's way ends most recently used when both were granted in one cycle. A load miss replaces the
 way that the bit names, even when the other way is invalid. A dirty victim
 is written back as a write line, and a clean or invalid one is dropped.
 Denied and uncached accesses leave the bit unchanged, and so do the
@@ -2251,20 +2270,22 @@ Where requests meet in the controller
    * - A store posted after a fill
      - Its write leaves after the fill's read line and victim
    * - A register write and the accesses around it
-     - The write takes effect for every access granted after it and for
-       none granted before it. An access of the other port granted in the
-       same cycle sees the old value
-   * - A read of FAULT_ADDR or FAULT_INFO and a fault recorded at the end of
-       the same M1
-     - The read returns the record as it was before the fault
+     - The write takes effect for every access granted after it, port B's
+       access of the same grant cycle included, and for none granted
+       before it
+   * - A read of FAULT_ADDR or FAULT_INFO and a fault of an older access
+     - The read returns the record with the fault, because the read runs
+       again after the older access has recorded it
    * - Faults recorded at one edge
      - Taken in the order bus error, port A, port B. The first fills the
        record if it is empty, and the rest set the overflow bit
-   * - A clear and a fault at one edge
+   * - A clear and a fault of a younger access
      - The clear is applied first, and the fault fills the record.
-       ``l1d_fault`` is low in the next cycle and high in the one after
+       ``l1d_fault`` is low in the cycle after the clear and high from a
+       later cycle
    * - Hits of ports A and B on one set in one M1
-     - Port A's LRU update first, then port B's
+     - The older access's LRU update first, then the younger's, so port
+       B's way ends most recently used when both were granted in one cycle
    * - A store to MAINT_CMD or SIZE and the writes already queued
      - The command's write lines leave behind every write queued before it
 
