@@ -31,6 +31,7 @@ PASS_RE := ^PASS
 include tools/tools.mk
 include dv/tests.mk
 include dv/l1d/tests.mk
+include dv/l1d/tests_directed.mk
 
 .PHONY: all lint elab synth pnr test mutants clean FORCE
 .DELETE_ON_ERROR:
