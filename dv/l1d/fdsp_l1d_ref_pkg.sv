@@ -826,7 +826,8 @@ package fdsp_l1d_ref_pkg;
         return;
       end
 
-      overlap = (access_a.addr == access_b.addr) ? (access_a.be & access_b.be) : 8'h00;
+      // The load returns the whole doubleword, so every byte of the store counts
+      overlap = (access_a.addr == access_b.addr) ? (access_a.we ? access_a.be : access_b.be) : 8'h00;
       if (!free_pairs || overlap == 0 || access_a.we == access_b.we || in_reg_window(access_a.addr))
       begin
         result_a = apply(access_a);
@@ -842,7 +843,10 @@ package fdsp_l1d_ref_pkg;
       if (!access_a.we && last_took_effect) result_a = add_alt(result_a, access_b.wdata, overlap);
 
       // A store and B load: B may see the bytes from before A
-      if (access_a.we && a_effect) result_b = add_alt(result_b, before_b.value, overlap & before_b.known);
+      if (access_a.we && a_effect) begin
+        result_b = add_alt(result_b, before_b.value, overlap & before_b.known);
+        result_b.known &= ~(overlap & ~before_b.known);
+      end
     endfunction
 
     // Reset of the controller. The caller passes the SRAM doublewords whose stores may not have

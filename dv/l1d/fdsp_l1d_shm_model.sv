@@ -212,7 +212,8 @@ module fdsp_l1d_shm_model
                          addr, 3'b0}, wstrb, wdata));
         if ($isunknown(wdata & ({64'b0, byte_mask(wstrb[8*addr[3]+:8])} << (64 * addr[3]))))
           fail($sformatf("write doubleword of %h with unknown data", {addr, 3'b0}));
-        request.data[127:0] = wdata;
+        // Keep only strobed bytes, because the others are free
+        request.data[127:0] = wdata & {byte_mask(wstrb[15:8]), byte_mask(wstrb[7:0])};
         request.strobe[15:0] = wstrb;
         take(request);
       end

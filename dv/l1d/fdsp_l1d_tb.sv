@@ -155,6 +155,7 @@ module fdsp_l1d_tb;
   bit previous_rst_n = 1'b0;
   bit released = 1'b0;
   int high_edges = 0;
+  bit trace = 1'b0;
 
   function automatic string port_name(int port);
     return port == PORT_A ? "A" : "B";
@@ -185,6 +186,7 @@ module fdsp_l1d_tb;
     end
     expect_entry = expected[port].pop_front();
     load_checks++;
+    if (trace) $display("trace %0d: port %s data %h for %h", cycle, port_name(port), data, {expect_entry.addr, 3'b0});
     if (cycle - expect_entry.cycle <= 2) fast_loads++;
     else slow_loads++;
     if (!cell_matches(expect_entry.data, data, 8'hFF))
@@ -230,6 +232,7 @@ module fdsp_l1d_tb;
       return;
     end
     want = model.predicted.pop_front();
+    if (trace) $display("trace %0d: request %s", cycle, request_text(seen));
     if (!request_matches(want, seen))
       fail($sformatf("shared-memory request %s, expected %s predicted in cycle %0d",
                      request_text(seen), request_text(want), want.cycle));
@@ -302,6 +305,11 @@ module fdsp_l1d_tb;
         granted.push_back('{PORT_A, da_we, da_addr, da_be, da_wdata, cycle});
       if (db_req && db_gnt === 1'b1)
         granted.push_back('{PORT_B, db_we, db_addr, db_be, db_wdata, cycle});
+      if (trace)
+        foreach (granted[index])
+          $display("trace %0d: port %s %s %h be %h data %h", cycle, port_name(granted[index].port),
+                   granted[index].we ? "store" : "load", {granted[index].addr, 3'b0},
+                   granted[index].be, granted[index].wdata);
       if (granted.size() == 2) begin
         cell_t result_a;
         cell_t result_b;
@@ -620,6 +628,7 @@ module fdsp_l1d_tb;
     model = new();
     model.seed = seed;
     model.free_pairs = !$test$plusargs("STRICT_PAIRS");
+    trace = $test$plusargs("L1D_TRACE");
     u_shm.configure(seed);
     u_port_a.configure(seed);
     u_port_b.configure(seed);
