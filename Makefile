@@ -33,7 +33,7 @@ include dv/tests.mk
 include dv/l1d/tests.mk
 include dv/l1d/tests_directed.mk
 
-.PHONY: all lint elab synth pnr test mutants clean FORCE
+.PHONY: all lint elab synth pnr test mutants model clean FORCE
 .DELETE_ON_ERROR:
 .SECONDEXPANSION:
 
@@ -302,3 +302,4 @@ include dv/coverage.mk
 
 # Formal proofs, outside make test
 include formal/formal.mk
+include model/model.mk
