@@ -198,7 +198,7 @@ task automatic test_corner_miss_set_write();
   end
 endtask
 
-// Misses on both ports, and a claim_held miss meeting a new one in one M1
+// Misses on both ports, and a held miss meeting a new one in one M1
 task automatic test_corner_both_miss();
   longint t;
   logic [31:0] held_miss;
@@ -212,7 +212,7 @@ task automatic test_corner_both_miss();
   // B's miss loses bank 2 in t and meets A's miss from t+1 in one M1, and runs first
   held_miss = external_addr(CACHED_REGION, 1, 3, 2);
   new_miss = external_addr(CACHED_REGION, 1, 4, 3);
-  $display("[%s] claim_held miss of B %h and new miss of A %h in one M1", test_name, held_miss, new_miss);
+  $display("[%s] held miss of B %h and new miss of A %h in one M1", test_name, held_miss, new_miss);
   drain();
   @(negedge clk);
   t = this_cycle() + 1;
@@ -227,7 +227,7 @@ task automatic test_corner_both_miss();
         $sformatf("l1d_stall rose in cycle %0d, expected %0d", first_stall(t, this_cycle() - 1, 1'b1), t + 3));
 endtask
 
-// Accesses granted right after a miss are claim_held and run again
+// Accesses granted right after a miss are held and run again
 task automatic test_corner_replay();
   longint t;
   logic [31:0] line;

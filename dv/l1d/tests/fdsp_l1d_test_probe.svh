@@ -1,4 +1,4 @@
-// Port port_trace and claim timing for the directed tests
+// Port trace and claim timing for the directed tests
 
 // One cycle at the ports, sampled in the middle of the cycle
 typedef struct {
@@ -71,14 +71,14 @@ endfunction
 function automatic port_trace_t port_trace_at(longint at);
   port_trace_t none;
   if (!in_port_trace(at)) begin
-    fail($sformatf("cycle %0d is not in the port port_trace", at));
+    fail($sformatf("cycle %0d is not in the port trace", at));
     none.cycle = -1;
     return none;
   end
   return port_trace[at-port_trace[0].cycle];
 endfunction
 
-// Banks that an access claim_queue, by its class
+// Banks that an access claims, by its class
 function automatic logic [7:0] claim_banks(logic [31:3] addr);
   logic [31:0] offset;
   if (in_ram_window(addr)) begin
@@ -90,7 +90,7 @@ function automatic logic [7:0] claim_banks(logic [31:3] addr);
   return (8'h01 << addr[5:3]) | (8'h01 << (addr[5:3] ^ 3'd4));
 endfunction
 
-// Settle the claim_queue at the edge that ends this cycle, oldest first
+// Settle the claims at the edge that ends this cycle, oldest first
 function automatic void settle_claims(longint now);
   int order[$];
   logic [7:0] taken;
@@ -341,7 +341,7 @@ function automatic void response_ends(longint first, longint last, ref longint c
   end
 endfunction
 
-// Wait for a condition on the port_trace, failing after a limit
+// Wait for the stall to reach a level, failing after a limit
 task automatic wait_stall(bit level, int limit, output longint at);
   longint start;
   start = this_cycle();

@@ -1,6 +1,6 @@
 // Design review cases
 
-// Load claim_held at two edges while the other port stores to its doubleword
+// Load held at two edges while the other port stores to its doubleword
 task automatic test_review_22();
   longint t;
   logic [63:0] value;
@@ -86,7 +86,7 @@ task automatic both_miss_case(string label, logic [31:0] first_a, logic [31:0] f
         $sformatf("%s: A's missed load returned in cycle %0d, stall fell in %0d", label, returned,
                   ends[0] + 1));
 
-  // Grants stay low until the last claim_held load has passed C0
+  // Grants stay low until the last held load has passed C0
   rise = grants_high(t + 2, last);
   latest = 0;
   for (int port = 0; port < PORTS; port++) begin
@@ -103,7 +103,7 @@ task automatic both_miss_case(string label, logic [31:0] first_a, logic [31:0] f
     directed_check(port_trace_at(at).gnt === 2'b00, $sformatf("%s: grants %b in cycle %0d before the replay ended",
                                                label, port_trace_at(at).gnt, at));
   directed_check(rise == latest - 1,
-        $sformatf("%s: grants rose in cycle %0d, the last claim_held load returned in %0d, expected the rise one cycle before",
+        $sformatf("%s: grants rose in cycle %0d, the last held load returned in %0d, expected the rise one cycle before",
                   label, rise, latest));
 endtask
 
@@ -189,7 +189,7 @@ task automatic test_review_24();
   expect_grant(PORT_B, t, 1'b0, target);
   expect_grant(PORT_A, t + 1, 1'b1, target);
   directed_check(port_trace_at(t + 1).gnt[PORT_B] === 1'b0,
-        $sformatf("B's grant is %b in cycle %0d with its load claim_held", port_trace_at(t + 1).gnt[PORT_B], t + 1));
+        $sformatf("B's grant is %b in cycle %0d with its load held", port_trace_at(t + 1).gnt[PORT_B], t + 1));
   directed_check(first_stall(t, last, 1'b1) == t + 3,
         $sformatf("l1d_stall rose in cycle %0d, expected %0d after B's load reached M1 in %0d",
                   first_stall(t, last, 1'b1), t + 3, t + 2));
@@ -348,7 +348,7 @@ task automatic test_review_27();
         $sformatf("A's load returned in cycle %0d, expected %0d after two lost edges",
                   next_rvalid(PORT_A, t, t + 12), t + 5));
 
-  // A load miss, then B's store to the same doubleword claim_held behind it
+  // A load miss, then B's store to the same doubleword held behind it
   cache_on(SIZE_4K);
   line = external_addr(CACHED_REGION, 0, 9, 1);
   $display("[%s] A misses on %h, B stores to it one cycle later", test_name, line);

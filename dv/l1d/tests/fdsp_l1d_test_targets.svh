@@ -1,7 +1,7 @@
 // Throughput and miss penalty targets
 
 // Address of a stream access. Port A keeps to banks 0, 1, 4 and 5 and port B to the others, and
-// each port alternates between its two pairs, so that no two claim_queue meet at an edge.
+// each port alternates between its two pairs, so that no two claims meet at an edge.
 function automatic logic [31:0] stream_addr(int port, int index, bit cached);
   int pair;
   pair = 2 * port + index % 2;
