@@ -1762,6 +1762,25 @@ again from C0 in grant order, and both grants rise in the cycle after the
 last of them has passed C0. A held access that blocks again starts the next
 blocking operation in the same way.
 
+Held accesses follow a few further rules, each of which the protocol models
+(``make model``) showed to be needed:
+
+* A held store runs C0 again alone. When the other port's held access is
+  younger, it waits one cycle, because the store writes one edge after its
+  C0 and a load beside it would read the bank first.
+* A blocking operation starts only when every older access has completed.
+  An older access that is found to block in the meantime (a held load that
+  misses, or a waiting store that finds the write buffer full) runs first,
+  and the younger operation is cancelled and held.
+* The write buffer is checked for a free entry at the edge at which a
+  posting store wins its banks, not in its M1.
+* A port keeps its grant low while it has an access in a held entry, which
+  can be two accesses even without a blocking operation: a store that
+  yields its edge and the load granted right behind it that loses the same
+  bank.
+* An access that claims two banks and loses one still takes the other at
+  that edge, which only delays younger accesses.
+
 .. list-table::
    :header-rows: 1
    :widths: 30 70
