@@ -189,3 +189,22 @@ TOP_l1d_reset_traffic = fdsp_l1d_tb
 FILES_l1d_reset_traffic = dv/l1d/fdsp_l1d_tb.f
 SEED_l1d_reset_traffic = 1
 ARGS_l1d_reset_traffic = +TEST=reset_traffic
+
+# Cases from the protocol models
+TESTS += l1d_protocol_replay
+TOP_l1d_protocol_replay = fdsp_l1d_tb
+FILES_l1d_protocol_replay = dv/l1d/fdsp_l1d_tb.f
+SEED_l1d_protocol_replay = 1
+ARGS_l1d_protocol_replay = +TEST=protocol_replay
+
+TESTS += l1d_protocol_two_held
+TOP_l1d_protocol_two_held = fdsp_l1d_tb
+FILES_l1d_protocol_two_held = dv/l1d/fdsp_l1d_tb.f
+SEED_l1d_protocol_two_held = 1
+ARGS_l1d_protocol_two_held = +TEST=protocol_two_held
+
+TESTS += l1d_protocol_queue
+TOP_l1d_protocol_queue = fdsp_l1d_tb
+FILES_l1d_protocol_queue = dv/l1d/fdsp_l1d_tb.f
+SEED_l1d_protocol_queue = 1
+ARGS_l1d_protocol_queue = +TEST=protocol_queue

@@ -540,9 +540,9 @@ task automatic test_corner_fault_overflow();
   clear_record_checked(PORT_A);
   read_record_checked(PORT_A);
 
-  // Faults of A and B at one edge: A fills the record, B sets overflow. The model leaves the
-  // record open after faults of both ports this close, so the read is checked here.
-  $display("[%s] faults of both ports at one edge", test_name);
+  // Faults of A and B granted in one cycle: A fills the record, B sets overflow. The model leaves
+  // the record open after faults of both ports this close, so the read is checked here.
+  $display("[%s] faults of both ports granted in one cycle", test_name);
   @(negedge clk);
   t = this_cycle() + 1;
   store(PORT_A, above + 8, rng.next64());
@@ -559,8 +559,8 @@ task automatic test_corner_fault_overflow();
                "record after faults of both ports at one edge");
   clear_record_checked(PORT_A);
 
-  // A clear and a fault at one edge: the fault fills the record after the clear
-  $display("[%s] clear and fault at one edge", test_name);
+  // A clear and a younger fault: the fault fills the record after the clear
+  $display("[%s] clear and a fault granted in one cycle", test_name);
   load(PORT_B, above + 16);
   drain();
   @(negedge clk);
@@ -568,15 +568,32 @@ task automatic test_corner_fault_overflow();
   clear_faults(PORT_A);
   store(PORT_B, above + 24, rng.next64());
   drain();
-  directed_check(port_trace_at(t + 2).fault === 1'b0 && port_trace_at(t + 3).fault === 1'b1,
-        $sformatf("l1d_fault %b%b in cycles %0d and %0d, expected low then high", port_trace_at(t + 2).fault,
-                  port_trace_at(t + 3).fault, t + 2, t + 3));
+  directed_check(port_trace_at(t + 2).fault === 1'b0,
+                 $sformatf("l1d_fault is %b in cycle %0d after the clear", port_trace_at(t + 2).fault, t + 2));
+  directed_check(port_trace_at(this_cycle() - 1).fault === 1'b1, "l1d_fault is low after the younger fault");
   idle(4);
-  read_record_checked(PORT_A);
+  @(negedge clk);
+  t = this_cycle() + 1;
+  read_faults(PORT_A);
+  drain();
+  expect_rdata(PORT_A, t, {20'b0, 4'd0, CAUSE_ABOVE_SRAM, 1'b1, 1'b1, 1'b0, 1'b1, above[31:3] + 29'd3, 3'b0},
+               "record after a clear and a younger fault");
   clear_record_checked(PORT_A);
 
-  // A read of the record in the M1 of a fault sees the record before it
-  $display("[%s] record read in the M1 of a fault", test_name);
+  // A record read behind an older fault of the other port returns the record with that fault
+  $display("[%s] record read of B behind a fault of A in one cycle", test_name);
+  idle(4);
+  @(negedge clk);
+  t = this_cycle() + 1;
+  load(PORT_A, above + 40);
+  read_faults(PORT_B);
+  drain();
+  expect_rdata(PORT_B, t, {20'b0, 4'd0, CAUSE_ABOVE_SRAM, 1'b0, 1'b0, 1'b0, 1'b1, above[31:3] + 29'd5, 3'b0},
+               "record read behind an older fault");
+  clear_record_checked(PORT_A);
+
+  // A record read and a younger fault in one cycle: the read sees the record before the fault
+  $display("[%s] record read of A and a younger fault of B in one cycle", test_name);
   load(PORT_B, above + 32);
   drain();
   clear_record_checked(PORT_A);
@@ -761,7 +778,7 @@ task automatic test_corner_attr_clear();
   end
 endtask
 
-// An older miss held at two edges while a younger store of the other port posts first
+// An older miss held at two edges and a younger store of the other port in M1 behind it
 task automatic test_corner_held_miss_post();
   longint t;
   longint accepted[$];
@@ -773,8 +790,8 @@ task automatic test_corner_held_miss_post();
   missed = external_addr(CACHED_REGION, 0, 3, 6);
   posted = external_addr(CACHED_REGION, 0, 9, 7);
 
-  // A stores to banks 2 and 6 in t-1 and t, B loads the missing line in t, A stores to it in t+1
-  $display("[%s] B's miss loses banks 2 and 6 to A's stores while A's next store posts", test_name);
+  // A stores to banks 2 and 6 in t-1 and t, B loads the missing line in t, A stores to another line in t+1
+  $display("[%s] B's miss loses banks 2 and 6 to A's stores while A's next store reaches M1", test_name);
   drain();
   @(negedge clk);
   t = this_cycle() + 2;
@@ -785,20 +802,23 @@ task automatic test_corner_held_miss_post();
   load(PORT_B, missed);
   drain();
 
-  // The store wins its edge at the end of t+2, one cycle before the miss reaches M1
+  // A's store is external behind a held external load, so it is cancelled in its M1 (t+2) and
+  // posts only after the miss
   expect_grant(PORT_A, t - 1, 1'b1, sram_addr(2));
   expect_grant(PORT_A, t, 1'b1, sram_addr(6));
   expect_grant(PORT_B, t, 1'b0, missed);
   expect_grant(PORT_A, t + 1, 1'b1, posted);
   directed_check(port_trace_at(t + 1).gnt[PORT_B] === 1'b0 && port_trace_at(t + 2).gnt[PORT_B] === 1'b0,
                  "B's grant was not low while its load lost two edges");
+  directed_check(port_trace_at(t + 3).gnt[PORT_A] === 1'b0,
+                 $sformatf("A's grant is %b in cycle %0d with its store held", port_trace_at(t + 3).gnt[PORT_A], t + 3));
   directed_check(first_stall(t, this_cycle() - 1, 1'b1) == t + 4,
                  $sformatf("l1d_stall rose in cycle %0d, expected %0d", first_stall(t, this_cycle() - 1, 1'b1),
                            t + 4));
   request_beats(t, this_cycle() - 1, SM_WRITE_DWORD, accepted);
   request_beats(t, this_cycle() - 1, SM_READ_LINE, reads);
-  directed_check(accepted.size() == 1 && reads.size() == 1 && accepted[0] < reads[0],
-                 "the posted store's write doubleword did not leave before the fill's read line");
+  directed_check(accepted.size() == 1 && reads.size() == 1 && reads[0] < accepted[0],
+                 "the younger store's write doubleword left before the older miss's read line");
   load(PORT_A, posted);
   load(PORT_B, missed);
   drain();

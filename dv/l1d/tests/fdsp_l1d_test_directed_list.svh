@@ -5,6 +5,7 @@
 `include "fdsp_l1d_test_corner.svh"
 `include "fdsp_l1d_test_targets.svh"
 `include "fdsp_l1d_test_reset.svh"
+`include "fdsp_l1d_test_protocol.svh"
 
 // Run a directed test by name, and say whether the name is one of them
 task automatic run_directed_test(string name, output bit known);
@@ -41,6 +42,9 @@ task automatic run_directed_test(string name, output bit known);
     "reset_mid_writeback": test_reset_mid_writeback();
     "reset_mid_maint": test_reset_mid_maint();
     "reset_traffic": test_reset_traffic();
+    "protocol_replay": test_protocol_replay();
+    "protocol_two_held": test_protocol_two_held();
+    "protocol_queue": test_protocol_queue();
     default: known = 1'b0;
   endcase
 endtask

@@ -39,6 +39,22 @@ task automatic test_review_22();
   load(PORT_B, sram_addr(11));
   load(PORT_A, sram_addr(19));
   drain();
+
+  // The same with B's store of cycle t to an external doubleword that claims banks 3 and 7
+  $display("[%s] the same with B's store in t to external doubleword 3", test_name);
+  timing_start("finding 22, external store");
+  t = this_cycle() + 2;
+  store(PORT_B, sram_addr(19), rng.next64());
+  store(PORT_B, external_addr(UNCACHED_REGION, 0, 1, 3), rng.next64());
+  store(PORT_B, sram_addr(3), rng.next64());
+  @(negedge clk);
+  load(PORT_A, sram_addr(3));
+  timing_stop();
+  expect_grant(PORT_A, t, 1'b0, sram_addr(3));
+  expect_grant(PORT_B, t, 1'b1, external_addr(UNCACHED_REGION, 0, 1, 3));
+  expect_grant(PORT_B, t + 1, 1'b1, sram_addr(3));
+  load(PORT_A, sram_addr(3));
+  drain();
 endtask
 
 // Both ports block in one M1 with both granted behind them
@@ -143,6 +159,11 @@ task automatic test_review_23();
   second = external_addr(CACHED_REGION, 3, 5, 0);
   both_miss_case("dirty victims", first, second + 8, first + 16, second + 24, 2);
   directed_check(model.victims >= 2, $sformatf("only %0d dirty victims written", model.victims));
+
+  // A miss on A and an uncached load on B, then hits on the filled line
+  first = external_addr(CACHED_REGION, 0, 6, 0);
+  other_set = external_addr(UNCACHED_REGION, 0, 6, 0);
+  both_miss_case("miss and uncached load", first, other_set + 8, first + 16, first + 24, 2);
 endtask
 
 // Blocking operations of different ages in one M1, write buffer full
@@ -193,6 +214,32 @@ task automatic test_review_24();
   directed_check(first_stall(t, last, 1'b1) == t + 3,
         $sformatf("l1d_stall rose in cycle %0d, expected %0d after B's load reached M1 in %0d",
                   first_stall(t, last, 1'b1), t + 3, t + 2));
+  load(PORT_B, target);
+  drain();
+
+  // The same with X cacheable and not cached
+  cache_on(SIZE_4K);
+  target = external_addr(CACHED_REGION, 1, 7, 2);
+  $display("[%s] the same with %h a cacheable line that is not cached", test_name, target);
+  set_memory(0, 4, 1);
+  for (int index = 0; index < WBUF_ENTRIES; index++)
+    store(index % 2, external_addr(UNCACHED_REGION, 0, index, index), rng.next64());
+  wait_ports();
+  idle(4);
+  @(negedge clk);
+  t = this_cycle() + 1;
+  load(PORT_A, sram_addr(2));
+  load(PORT_B, target);
+  @(negedge clk);
+  store(PORT_A, target, rng.next64());
+  idle(16);
+  set_memory(100, 4, 1);
+  drain();
+  last = this_cycle() - 1;
+  expect_grant(PORT_B, t, 1'b0, target);
+  expect_grant(PORT_A, t + 1, 1'b1, target);
+  directed_check(first_stall(t, last, 1'b1) == t + 3,
+                 $sformatf("l1d_stall rose in cycle %0d, expected %0d", first_stall(t, last, 1'b1), t + 3));
   load(PORT_B, target);
   drain();
 endtask
