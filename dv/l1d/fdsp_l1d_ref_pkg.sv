@@ -24,13 +24,14 @@ package fdsp_l1d_ref_pkg;
     logic [63:0] alt;
   } cell_t;
 
-  // Expected load data
+  // Expected load data, with the cycle of its return where the port timing fixes it (0 if not)
   typedef struct {
     int          port;
     logic [31:3] addr;
     longint      cycle;
     cell_t       data;
     string       what;
+    longint      due;
   } load_expect_t;
 
   // One shared-memory request, as predicted or as seen. Beat j of a write line is data[128*j +: 128].
@@ -224,7 +225,6 @@ package fdsp_l1d_ref_pkg;
       async_unsettled = 0;
       settle_until = -100;
       awaiting.delete();
-      record_change = '{-100, -100};
       for (int way = 0; way < WAYS; way++) begin
         for (int set = 0; set < MAX_SETS; set++) begin
           valid[way][set] = 1'b0;
@@ -281,18 +281,10 @@ package fdsp_l1d_ref_pkg;
       return sets != 0 && attr[index[7:5]][index[4:0]];
     endfunction
 
-    // Record changes by each port, for the accesses that a bank conflict can hold
-    localparam int HOLD_WINDOW = 3;
-    longint record_change[PORTS] = '{-100, -100};
-
     // Fault record
     function void record(logic [31:3] addr, int port, bit store, cause_e cause, logic [3:0] region);
       faults++;
       if (fault_valid) begin
-        // A second fault of the other port close by may have been taken first
-        if (!fault_overflow && port != int'(fault_port) && cause <= CAUSE_UNDEFINED_REG &&
-            fault_cause <= CAUSE_UNDEFINED_REG && now - record_change[fault_port] <= HOLD_WINDOW)
-          record_unknown = 1'b1;
         fault_overflow = 1'b1;
         return;
       end
@@ -311,26 +303,30 @@ package fdsp_l1d_ref_pkg;
       return async_unsettled > 0 || now < settle_until;
     endfunction
 
-    // Record an access fault or clear, in grant order
+    // Access faults and clears are taken in grant order. Only a write error still in flight can
+    // land on either side of them.
     function void access_fault(logic [31:3] addr, int port, bit store, cause_e cause,
                                logic [3:0] region);
       if (async_error_in_flight()) record_unknown = 1'b1;
       record(addr, port, store, cause, region);
-      record_change[port] = now;
     endfunction
 
     function void clear_record(int port);
-      if (async_error_in_flight() || now - record_change[1-port] <= HOLD_WINDOW)
-        record_unknown = 1'b1;
-      else record_unknown = 1'b0;
+      record_unknown = async_error_in_flight();
       fault_valid = 1'b0;
       fault_overflow = 1'b0;
-      record_change[port] = now;
     endfunction
 
-    // A read of the record close to a change by the other port may see either state
     function bit record_read_unsure(int port);
-      return record_unknown || async_error_in_flight() || now - record_change[1-port] <= HOLD_WINDOW;
+      return record_unknown || async_error_in_flight();
+    endfunction
+
+    // A blocking command waits for the response to every write queued so far, so each write error
+    // is recorded before any younger access runs
+    function void settle_writes();
+      foreach (awaiting[index]) awaiting[index] = 1'b0;
+      async_unsettled = 0;
+      settle_until = -100;
     endfunction
 
     // Last response beat seen at the shared-memory port, in request order
@@ -548,10 +544,12 @@ package fdsp_l1d_ref_pkg;
       end
     endfunction
 
+    // Commands 0 and 4, and every command at size 0, complete without waiting for writes
     function void run_command(logic [2:0] command, int port);
-      if (command[1:0] == 2'b00) return;
+      if (command[1:0] == 2'b00 || sets == 0) return;
       if (command[CMD_BLOCK_BIT]) block_walk(command, port);
       else global_walk(command, port);
+      settle_writes();
     endfunction
 
     function void change_size(logic [2:0] code, int port);
@@ -559,6 +557,7 @@ package fdsp_l1d_ref_pkg;
       int new_base;
       size_changes++;
       global_walk(3'd3, port);
+      settle_writes();
       for (int set = 0; set < MAX_SETS; set++) begin
         for (int way = 0; way < WAYS; way++) begin
           valid[way][set] = 1'b0;
@@ -780,51 +779,23 @@ package fdsp_l1d_ref_pkg;
       return CAUSE_NONE;
     endfunction
 
-    // Whether an access would start a blocking operation, the full write buffer aside
-    function bit blocks(access_t access);
-      if (fault_of(access) != CAUSE_NONE) return 1'b0;
-      if (in_reg_window(access.addr))
-        return access.we && reg_store_blocks(access.addr[11:3], access.be);
-      if (in_ram_window(access.addr) || access.we) return 1'b0;
-      if (!cacheable(access.addr)) return 1'b1;
-      return lookup(access.addr, int'(set_of(size_code, access.addr))) < 0;
+    // Whether a load returns in M2 when nothing delays it: a fault, a register, the SRAM part or
+    // a cache hit
+    function bit prompt_load(access_t access);
+      if (access.we) return 1'b0;
+      if (fault_of(access) != CAUSE_NONE) return 1'b1;
+      if (in_reg_window(access.addr) || in_ram_window(access.addr)) return 1'b1;
+      if (!cacheable(access.addr)) return 1'b0;
+      return lookup(access.addr, int'(set_of(size_code, access.addr))) >= 0;
     endfunction
 
-    function bit writes_register(access_t access);
-      return access.we && in_reg_window(access.addr) && fault_of(access) == CAUSE_NONE;
-    endfunction
-
-    function bit clears_record(access_t access);
-      return writes_register(access) && access.addr[11:3] == REG_FAULT_CLEAR[11:3] &&
-          access.be[7:4] != 0;
-    endfunction
-
-    function bit reads_record(access_t access);
-      return !access.we && in_reg_window(access.addr) && access.addr[11:3] == REG_FAULT_ADDR[11:3];
-    endfunction
-
-    // Apply a same-cycle pair. Port A goes first, except where port B must see the registers or the
-    // record as they were before port A's M1: a register write of A that does not block, and a
-    // fault of A next to a read or clear of the record by B. A load and a store of one doubleword
+    // Apply a same-cycle pair in grant order, port A first. A load and a store of one doubleword
     // may take effect in either order.
     function void apply_pair(access_t access_a, access_t access_b, output cell_t result_a,
                              output cell_t result_b);
       logic [7:0] overlap;
       cell_t before_b;
-      bit b_first;
       bit a_effect;
-      b_first = 1'b0;
-      if (!blocks(access_a)) begin
-        if (writes_register(access_a) && !(clears_record(access_a) && fault_of(access_b) != CAUSE_NONE))
-          b_first = 1'b1;
-        if (fault_of(access_a) != CAUSE_NONE && (reads_record(access_b) || clears_record(access_b)))
-          b_first = 1'b1;
-      end
-      if (b_first) begin
-        result_b = apply(access_b);
-        result_a = apply(access_a);
-        return;
-      end
 
       // The load returns the whole doubleword, so every byte of the store counts
       overlap = (access_a.addr == access_b.addr) ? (access_a.we ? access_a.be : access_b.be) : 8'h00;

@@ -23,6 +23,13 @@ module fdsp_l1d_shm_model
     output logic         sm_rsp_err
 );
 
+  // New error rates, for the requests from a given ordinal on
+  typedef struct {
+    int from;
+    int read_percent;
+    int write_percent;
+  } rate_change_t;
+
   typedef struct {
     sm_kind_e     kind;
     int           beats;
@@ -49,6 +56,7 @@ module fdsp_l1d_shm_model
   bit finished[$];
 
   response_t responses[$];
+  rate_change_t rate_changes[$];
   int beat = 0;
   int outstanding = 0;
   int max_outstanding_seen = 0;
@@ -80,6 +88,20 @@ module fdsp_l1d_shm_model
     rng  = new(test_seed ^ 32'h5E3A_0001);
   endtask
 
+  // Change the error rates from the request with this ordinal on, which the reference model
+  // plans with the same rates
+  function automatic void change_rates(int from, int read_percent_new, int write_percent_new);
+    rate_changes.push_back('{from, read_percent_new, write_percent_new});
+  endfunction
+
+  function automatic void apply_rates(int upto);
+    while (rate_changes.size() > 0 && rate_changes[0].from <= upto) begin
+      read_error_percent = rate_changes[0].read_percent;
+      write_error_percent = rate_changes[0].write_percent;
+      void'(rate_changes.pop_front());
+    end
+  endfunction
+
   function automatic logic [63:0] read_dword(logic [31:3] addr);
     if (contents.exists(addr)) return contents[addr];
     return initial_dword(addr);
@@ -95,6 +117,7 @@ module fdsp_l1d_shm_model
     response_t response;
     logic [3:0] error_beats;
     int first;
+    apply_rates(ordinal);
     request.cycle = cycle;
     response.kind = request.kind;
     response.ready_cycle = cycle + rng.range(1, max_delay);
@@ -237,8 +260,9 @@ module fdsp_l1d_shm_model
         fail($sformatf("request valid %b, response ready %b during reset", sm_req_valid,
                        sm_rsp_ready));
 
-      // Drop every outstanding request
+      // Drop every outstanding request, and take every pending rate, as the model does
       responses.delete();
+      apply_rates(32'h7FFF_FFFF);
       beat = 0;
       line_beats = 0;
       outstanding = 0;

@@ -9,6 +9,11 @@ module fdsp_l1d_tb;
   localparam int REPORT_LIMIT = 20;
   localparam int DRAIN_LIMIT = 20000;
 
+  // A load must return in M2 when no access was granted in this many cycles before it and both
+  // grants stayed high. A port keeps its grant low while it holds an access, so nothing older can
+  // claim the load's edge or cancel it then.
+  localparam int QUIET_CYCLES = 2;
+
   // External regions of the tests: cacheable when its attribute bit is set, and never cacheable
   localparam logic [7:0] CACHED_REGION = 8'h80;
   localparam logic [7:0] SECOND_REGION = 8'h81;
@@ -147,6 +152,8 @@ module fdsp_l1d_tb;
   longint unsigned slow_loads = 0;
   longint unsigned stall_cycles = 0;
   longint unsigned resets = 0;
+  longint unsigned prompt_checks = 0;
+  longint busy_cycle = 0;
 
   load_expect_t expected[PORTS][$];
   access_t recent_sram_stores[$];
@@ -189,6 +196,10 @@ module fdsp_l1d_tb;
     if (trace) $display("trace %0d: port %s data %h for %h", cycle, port_name(port), data, {expect_entry.addr, 3'b0});
     if (cycle - expect_entry.cycle <= 2) fast_loads++;
     else slow_loads++;
+    if (expect_entry.due != 0 && cycle != expect_entry.due)
+      fail($sformatf("port %s %s at %h granted in cycle %0d returned in cycle %0d, due in %0d",
+                     port_name(port), expect_entry.what, {expect_entry.addr, 3'b0},
+                     expect_entry.cycle, cycle, expect_entry.due));
     if (!cell_matches(expect_entry.data, data, 8'hFF))
       fail($sformatf("port %s %s at %h granted in cycle %0d: expected %s, seen %h",
                      port_name(port), expect_entry.what, {expect_entry.addr, 3'b0},
@@ -260,6 +271,7 @@ module fdsp_l1d_tb;
   // Observe the ports at every edge
   always @(posedge clk) begin
     access_t granted[$];
+    longint due;
     granted.delete();
     cycle++;
     model.now = cycle;
@@ -297,6 +309,13 @@ module fdsp_l1d_tb;
       end
 
       // Load data, oldest first
+      for (int port = 0; port < PORTS; port++) begin
+        if (expected[port].size() > 0 && expected[port][0].due == cycle &&
+            (port == PORT_A ? da_rvalid : db_rvalid) !== 1'b1)
+          fail($sformatf("port %s %s at %h granted in cycle %0d has no data in cycle %0d",
+                         port_name(port), expected[port][0].what, {expected[port][0].addr, 3'b0},
+                         expected[port][0].cycle, cycle));
+      end
       if (da_rvalid === 1'b1) check_load(PORT_A, da_rdata);
       if (db_rvalid === 1'b1) check_load(PORT_B, db_rdata);
 
@@ -310,20 +329,33 @@ module fdsp_l1d_tb;
           $display("trace %0d: port %s %s %h be %h data %h", cycle, port_name(granted[index].port),
                    granted[index].we ? "store" : "load", {granted[index].addr, 3'b0},
                    granted[index].be, granted[index].wdata);
+
+      // Fix the return of the oldest load after a quiet spell
+      due = 0;
+      if (granted.size() > 0 && !granted[0].we && cycle - busy_cycle > QUIET_CYCLES &&
+          l1d_stall === 1'b0 && da_gnt === 1'b1 && db_gnt === 1'b1 &&
+          expected[PORT_A].size() == 0 && expected[PORT_B].size() == 0 &&
+          model.prompt_load(granted[0])) begin
+        due = cycle + 2;
+        prompt_checks++;
+      end
+
       if (granted.size() == 2) begin
         cell_t result_a;
         cell_t result_b;
         model.apply_pair(granted[0], granted[1], result_a, result_b);
         if (!granted[0].we)
-          expected[PORT_A].push_back('{PORT_A, granted[0].addr, cycle, result_a, describe(granted[0])});
+          expected[PORT_A].push_back('{PORT_A, granted[0].addr, cycle, result_a,
+                                       describe(granted[0]), due});
         if (!granted[1].we)
-          expected[PORT_B].push_back('{PORT_B, granted[1].addr, cycle, result_b, describe(granted[1])});
+          expected[PORT_B].push_back('{PORT_B, granted[1].addr, cycle, result_b,
+                                       describe(granted[1]), 0});
       end else if (granted.size() == 1) begin
         cell_t result;
         result = model.apply(granted[0]);
         if (!granted[0].we)
           expected[granted[0].port].push_back('{granted[0].port, granted[0].addr, cycle, result,
-                                                describe(granted[0])});
+                                                describe(granted[0]), due});
       end
       foreach (granted[index]) begin
         if (granted[index].we && in_ram_window(granted[index].addr))
@@ -337,7 +369,10 @@ module fdsp_l1d_tb;
         void'(u_shm.finished.pop_front());
         model.response_seen(cycle);
       end
+      if (granted.size() > 0 || l1d_stall !== 1'b0 || da_gnt !== 1'b1 || db_gnt !== 1'b1)
+        busy_cycle = cycle;
     end
+    if (!rst_n) busy_cycle = cycle;
     previous_rst_n = rst_n;
   end
 
@@ -448,13 +483,17 @@ module fdsp_l1d_tb;
     u_shm.max_beat_gap = max_beat_gap;
   endtask
 
-  // Error rates change only with nothing in flight, because the model plans at the access
-  task automatic set_errors(int read_percent, int write_percent);
-    drain();
-    u_shm.read_error_percent = read_percent;
-    u_shm.write_error_percent = write_percent;
+  // Change the error rates under traffic. Both models count requests from reset, so the new rates
+  // apply to the same requests in each.
+  task automatic change_errors(int read_percent, int write_percent);
+    u_shm.change_rates(model.ordinal, read_percent, write_percent);
     model.read_error_percent = read_percent;
     model.write_error_percent = write_percent;
+  endtask
+
+  task automatic set_errors(int read_percent, int write_percent);
+    drain();
+    change_errors(read_percent, write_percent);
   endtask
 
   task automatic set_size(int port, logic [2:0] code);
@@ -579,8 +618,7 @@ module fdsp_l1d_tb;
                                 rng.range(0, 7));
     end else if (pick <= mix.sram_weight + mix.cached_weight + mix.uncached_weight +
                  mix.register_weight) begin
-      // Registers are read from port A only, so that no same-cycle pair meets in a register
-      reg_read(PORT_A, random_register());
+      reg_read(port, random_register());
       return;
     end else begin
       byte_addr = RAM_BASE + RAM_BYTES - 8 * rng.range(1, 64);
@@ -607,8 +645,9 @@ module fdsp_l1d_tb;
     $display("[%s] model: %s", test_name, model.summary());
     $display("[%s] shared memory: %0d requests, %0d failed, at most %0d outstanding", test_name,
              u_shm.requests, u_shm.failed, u_shm.max_outstanding_seen);
-    $display("[%s] checks: %0d loads (%0d in two cycles, %0d later), %0d shared-memory requests, %0d fault line",
-             test_name, load_checks, fast_loads, slow_loads, request_checks, other_checks);
+    $display("[%s] checks: %0d loads (%0d in two cycles, %0d later), %0d load returns timed, %0d shared-memory requests, %0d other",
+             test_name, load_checks, fast_loads, slow_loads, prompt_checks, request_checks,
+             other_checks);
     errors += u_shm.errors;
     if (load_checks + request_checks == 0) begin
       $error("%s: no check ran", test_name);
