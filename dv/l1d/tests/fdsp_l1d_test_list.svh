@@ -2,6 +2,7 @@
 
 `include "fdsp_l1d_test_smoke.svh"
 `include "fdsp_l1d_test_random.svh"
+`include "fdsp_l1d_test_directed_list.svh"
 
 // Run the test named by +TEST
 task automatic run_test(string name);
@@ -15,9 +16,17 @@ task automatic run_test(string name);
     "errors_random": test_errors_random();
     "maint_random": test_maint_random();
     "reset_random": test_reset_random();
+    "register_random": test_register_random();
+    "mpu_open_random": test_mpu_open_random();
+    "error_rates_random": test_error_rates_random();
+    "size_random": test_size_random();
     default: begin
-      $error("%s: no test of that name", name);
-      errors++;
+      bit known;
+      run_directed_test(name, known);
+      if (!known) begin
+        $error("%s: no test of that name", name);
+        errors++;
+      end
     end
   endcase
 endtask
