@@ -101,3 +101,39 @@ TOP_l1d_reset_random_s1 = fdsp_l1d_tb
 FILES_l1d_reset_random_s1 = dv/l1d/fdsp_l1d_tb.f
 SEED_l1d_reset_random_s1 = 1
 ARGS_l1d_reset_random_s1 = +TEST=reset_random
+
+TESTS += l1d_register_random_s1
+TOP_l1d_register_random_s1 = fdsp_l1d_tb
+FILES_l1d_register_random_s1 = dv/l1d/fdsp_l1d_tb.f
+SEED_l1d_register_random_s1 = 1
+ARGS_l1d_register_random_s1 = +TEST=register_random
+
+TESTS += l1d_register_random_s2
+TOP_l1d_register_random_s2 = fdsp_l1d_tb
+FILES_l1d_register_random_s2 = dv/l1d/fdsp_l1d_tb.f
+SEED_l1d_register_random_s2 = 2
+ARGS_l1d_register_random_s2 = +TEST=register_random
+
+TESTS += l1d_mpu_open_random_s1
+TOP_l1d_mpu_open_random_s1 = fdsp_l1d_tb
+FILES_l1d_mpu_open_random_s1 = dv/l1d/fdsp_l1d_tb.f
+SEED_l1d_mpu_open_random_s1 = 1
+ARGS_l1d_mpu_open_random_s1 = +TEST=mpu_open_random
+
+TESTS += l1d_error_rates_random_s1
+TOP_l1d_error_rates_random_s1 = fdsp_l1d_tb
+FILES_l1d_error_rates_random_s1 = dv/l1d/fdsp_l1d_tb.f
+SEED_l1d_error_rates_random_s1 = 1
+ARGS_l1d_error_rates_random_s1 = +TEST=error_rates_random
+
+TESTS += l1d_size_random_s1
+TOP_l1d_size_random_s1 = fdsp_l1d_tb
+FILES_l1d_size_random_s1 = dv/l1d/fdsp_l1d_tb.f
+SEED_l1d_size_random_s1 = 1
+ARGS_l1d_size_random_s1 = +TEST=size_random
+
+TESTS += l1d_size_random_s2
+TOP_l1d_size_random_s2 = fdsp_l1d_tb
+FILES_l1d_size_random_s2 = dv/l1d/fdsp_l1d_tb.f
+SEED_l1d_size_random_s2 = 2
+ARGS_l1d_size_random_s2 = +TEST=size_random
