@@ -52,8 +52,8 @@ module fdsp_l1d
   fdsp_l1d_bank_if bank ();
   fdsp_l1d_sched_if #(.SEQ_BITS(SEQ_BITS)) sched_a ();
   fdsp_l1d_sched_if #(.SEQ_BITS(SEQ_BITS)) sched_b ();
-  fdsp_l1d_tag_port_if tag_a ();
-  fdsp_l1d_tag_port_if tag_b ();
+  fdsp_l1d_tag_port_if #(.SEQ_BITS(SEQ_BITS)) tag_a ();
+  fdsp_l1d_tag_port_if #(.SEQ_BITS(SEQ_BITS)) tag_b ();
   fdsp_l1d_mpu_if mpu_a ();
   fdsp_l1d_mpu_if mpu_b ();
   fdsp_l1d_reg_if reg_a ();
@@ -129,7 +129,9 @@ module fdsp_l1d
       .line(line)
   );
 
-  fdsp_l1d_tags u_tags (
+  fdsp_l1d_tags #(
+      .SEQ_BITS(SEQ_BITS)
+  ) u_tags (
       .clk(clk),
       .rst_n(rst_n),
       .port_a(tag_a),

@@ -275,18 +275,23 @@ module fdsp_l1d_port
   assign fault.addr = m1.access.addr;
   assign fault.region = denied ? mpu.region : 4'd0;
 
-  // Update line state of hits
-  assign tag.touch = m1_live && hit && allowed;
-  assign tag.touch_set = m1.set;
-  assign tag.touch_way = hit_way;
-
-  assign tag.dirty[0] = m1_valid && sched.m1_go && !sched.m1_post && hit;
-  assign tag.dirty_set[0] = m1.set;
-  assign tag.dirty_way[0] = hit_way;
-
+  // Update line state of hits. A store hit touches the LRU bit only at the edge that it wins,
+  // because a store that yields can still be cancelled behind an older blocking operation.
   always_comb begin
+    tag.touch[0] = m1_live && hit && allowed && (!m1.access.we || sched.m1_go);
+    tag.touch_set[0] = m1.set;
+    tag.touch_way[0] = hit_way;
+    tag.touch_age[0] = m1.access.age;
+    tag.dirty[0] = m1_valid && sched.m1_go && !sched.m1_post && hit;
+    tag.dirty_set[0] = m1.set;
+    tag.dirty_way[0] = hit_way;
+
     for (int j = 0; j < SLOTS; j++) begin
-      tag.dirty[j+1] = slot_valid[j] && sched.slot_go[j] && !slot[j].post && slot[j].hit;
+      tag.touch[j+1] = slot_valid[j] && sched.slot_go[j] && !slot[j].post && slot[j].hit;
+      tag.touch_set[j+1] = slot[j].set;
+      tag.touch_way[j+1] = slot[j].way;
+      tag.touch_age[j+1] = slot[j].access.age;
+      tag.dirty[j+1] = tag.touch[j+1];
       tag.dirty_set[j+1] = slot[j].set;
       tag.dirty_way[j+1] = slot[j].way;
     end

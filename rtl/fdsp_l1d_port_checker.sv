@@ -105,7 +105,7 @@ bind fdsp_l1d_port fdsp_l1d_port_checker #(
     .ret_valid(sched.ret_valid),
     .reg_valid(regs.valid),
     .fault_valid(fault.valid),
-    .touch(tag.touch),
+    .touch(tag.touch[0]),
     .replay(sched.replay),
     .replay_slot(sched.replay_slot),
     .slot_valid(slot_valid),

@@ -2,7 +2,9 @@
 
 module fdsp_l1d_tags
   import fdsp_l1d_pkg::*;
-(
+#(
+    parameter int unsigned SEQ_BITS = 4
+) (
     input logic clk,
     input logic rst_n,
     fdsp_l1d_tag_port_if.tags port_a,
@@ -10,7 +12,17 @@ module fdsp_l1d_tags
     fdsp_l1d_tag_seq_if.tags seq
 );
 
-  localparam int unsigned DIRTY_UPDATES = 3;
+  localparam int unsigned AGE_BITS = SEQ_BITS + 1;
+  localparam int unsigned LINE_UPDATES = 3;
+  localparam int unsigned TOUCHES = 2 * LINE_UPDATES;
+
+  // Age order: grant sequence, then port A before port B
+  function automatic logic older(logic [AGE_BITS-1:0] first, logic [AGE_BITS-1:0] second);
+    logic [SEQ_BITS-1:0] distance;
+    distance = second[AGE_BITS-1:1] - first[AGE_BITS-1:1];
+    if (distance == '0) return !first[0] && second[0];
+    return !distance[SEQ_BITS-1];
+  endfunction
 
   logic [WAYS-1:0] write_way;
   logic [WAYS-1:0] en_a;
@@ -26,6 +38,13 @@ module fdsp_l1d_tags
   logic [MAX_SETS-1:0][WAYS-1:0] valid_next;
   logic [MAX_SETS-1:0][WAYS-1:0] dirty_next;
   logic [MAX_SETS-1:0] lru_next;
+
+  // LRU touches of both ports, port A's first
+  logic [TOUCHES-1:0] touch;
+  set_t [TOUCHES-1:0] touch_set;
+  logic [TOUCHES-1:0] touch_way;
+  logic [TOUCHES-1:0][AGE_BITS-1:0] touch_age;
+  logic [TOUCHES-1:0] touch_last;
 
   // Address the tag copies, a fill writing its way in both
   always_comb begin
@@ -84,19 +103,44 @@ module fdsp_l1d_tags
   assign seq.state_dirty = dirty[seq.state_set];
   assign seq.state_lru = lru[seq.state_set];
 
-  // Apply store hits, then port A's and port B's hits, then the sequencer's updates
+  // Keep only the youngest touch of each set
+  always_comb begin
+    for (int u = 0; u < LINE_UPDATES; u++) begin
+      touch[u] = port_a.touch[u];
+      touch_set[u] = port_a.touch_set[u];
+      touch_way[u] = port_a.touch_way[u];
+      touch_age[u] = port_a.touch_age[u];
+      touch[LINE_UPDATES+u] = port_b.touch[u];
+      touch_set[LINE_UPDATES+u] = port_b.touch_set[u];
+      touch_way[LINE_UPDATES+u] = port_b.touch_way[u];
+      touch_age[LINE_UPDATES+u] = port_b.touch_age[u];
+    end
+
+    for (int i = 0; i < TOUCHES; i++) begin
+      touch_last[i] = touch[i];
+      for (int j = 0; j < TOUCHES; j++) begin
+        if (j != i && touch[j] && touch_set[j] == touch_set[i] &&
+            older(touch_age[i], touch_age[j])) begin
+          touch_last[i] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Apply store hits and touches, then the sequencer's updates
   always_comb begin
     valid_next = valid;
     dirty_next = dirty;
     lru_next   = lru;
 
-    for (int u = 0; u < DIRTY_UPDATES; u++) begin
+    for (int u = 0; u < LINE_UPDATES; u++) begin
       if (port_a.dirty[u]) dirty_next[port_a.dirty_set[u]][port_a.dirty_way[u]] = 1'b1;
       if (port_b.dirty[u]) dirty_next[port_b.dirty_set[u]][port_b.dirty_way[u]] = 1'b1;
     end
 
-    if (port_a.touch) lru_next[port_a.touch_set] = !port_a.touch_way;
-    if (port_b.touch) lru_next[port_b.touch_set] = !port_b.touch_way;
+    for (int i = 0; i < TOUCHES; i++) begin
+      if (touch_last[i]) lru_next[touch_set[i]] = !touch_way[i];
+    end
 
     if (seq.update) begin
       valid_next[seq.update_set][seq.update_way] = seq.update_valid;
