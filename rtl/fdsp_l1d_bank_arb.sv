@@ -81,6 +81,7 @@ module fdsp_l1d_bank_arb
   // Held entries of both ports, port A's first
   logic [2*SLOTS-1:0] held_replay;
   logic [2*SLOTS-1:0] held_write;
+  logic [2*SLOTS-1:0] held_ext;
   logic [2*SLOTS-1:0][AGE_BITS-1:0] held_age;
 
   // Replay choice
@@ -94,7 +95,15 @@ module fdsp_l1d_bank_arb
   logic [PORTS-1:0] m1_valid;
   logic [PORTS-1:0][AGE_BITS-1:0] m1_age;
   logic [PORTS-1:0] m1_side;
+  logic [PORTS-1:0] m1_ext;
+  logic [PORTS-1:0] m1_reg_write;
+  logic [PORTS-1:0] m1_edge;
+  logic [PORTS-1:0] m1_post;
+  logic [PORTS-1:0] m1_block;
   logic [PORTS-1:0] replay_older_any;
+  logic [PORTS-1:0] held_cancel;
+  logic [PORTS-1:0] m1_waits;
+  logic [PORTS-1:0] m1_first;
   logic [PORTS-1:0] order_cancel;
 
   // Posts, one write-buffer channel per port
@@ -203,6 +212,8 @@ module fdsp_l1d_bank_arb
       held_replay[SLOTS+j] = sched_b.slot_valid[j] && !sched_b.slot_write[j];
       held_write[j] = sched_a.slot_valid[j] && sched_a.slot_write[j];
       held_write[SLOTS+j] = sched_b.slot_valid[j] && sched_b.slot_write[j];
+      held_ext[j] = sched_a.slot_ext[j];
+      held_ext[SLOTS+j] = sched_b.slot_ext[j];
       held_age[j] = sched_a.slot_age[j];
       held_age[SLOTS+j] = sched_b.slot_age[j];
     end
@@ -240,36 +251,70 @@ module fdsp_l1d_bank_arb
   assign sched_a.replay_slot = replay_slot[PORT_A];
   assign sched_b.replay_slot = replay_slot[PORT_B];
 
-  // Hold back M1 effects that could overtake an older held access
+  // Hold back M1 effects that could overtake an older access on line state, the write queue,
+  // the registers or the fault record
   assign m1_valid[PORT_A] = sched_a.m1_valid;
   assign m1_valid[PORT_B] = sched_b.m1_valid;
   assign m1_age[PORT_A] = sched_a.m1_age;
   assign m1_age[PORT_B] = sched_b.m1_age;
   assign m1_side[PORT_A] = sched_a.m1_reg || sched_a.m1_fault;
   assign m1_side[PORT_B] = sched_b.m1_reg || sched_b.m1_fault;
+  assign m1_ext[PORT_A] = sched_a.m1_ext;
+  assign m1_ext[PORT_B] = sched_b.m1_ext;
+  assign m1_reg_write[PORT_A] = sched_a.m1_reg && sched_a.m1_we;
+  assign m1_reg_write[PORT_B] = sched_b.m1_reg && sched_b.m1_we;
+  assign m1_edge[PORT_A] = sched_a.m1_edge;
+  assign m1_edge[PORT_B] = sched_b.m1_edge;
+  assign m1_post[PORT_A] = sched_a.m1_post;
+  assign m1_post[PORT_B] = sched_b.m1_post;
+  assign m1_block[PORT_A] = sched_a.m1_block;
+  assign m1_block[PORT_B] = sched_b.m1_block;
+  assign m1_first[PORT_A] = older(m1_age[PORT_A], m1_age[PORT_B]);
+  assign m1_first[PORT_B] = !m1_first[PORT_A];
 
+  // Cancel behind an older held access: of the own port for response order, of either port
+  // when the M1 access is a register access or faults, or when both are external
   always_comb begin
     for (int p = 0; p < PORTS; p++) begin
-      logic older_own;
-      logic older_other_cycle;
       replay_older_any[p] = 1'b0;
-      older_own = 1'b0;
-      older_other_cycle = 1'b0;
+      held_cancel[p] = 1'b0;
       for (int s = 0; s < 2 * SLOTS; s++) begin
         if (held_replay[s] && older(held_age[s], m1_age[p])) begin
           replay_older_any[p] = 1'b1;
-          if (s / SLOTS == p) older_own = 1'b1;
-          if (older_cycle(held_age[s], m1_age[p])) older_other_cycle = 1'b1;
+          if (s / SLOTS == p) held_cancel[p] = 1'b1;
+        end
+        if ((held_replay[s] || held_write[s]) && older(held_age[s], m1_age[p]) &&
+            (m1_side[p] || (m1_ext[p] && held_ext[s]))) begin
+          held_cancel[p] = 1'b1;
         end
       end
-      order_cancel[p] = m1_valid[p] && (older_own || (older_other_cycle && m1_side[p]));
+      held_cancel[p] = held_cancel[p] && m1_valid[p];
     end
+  end
 
-    // Faults and register accesses of one M1 are taken port A first
-    if (m1_valid[PORT_B] && older_cycle(
-            m1_age[PORT_B], m1_age[PORT_A]
-        ) && m1_side[PORT_A] && m1_side[PORT_B]) begin
-      order_cancel[PORT_A] = m1_valid[PORT_A];
+  // An M1 access that will not take every effect at this edge: cancelled, blocking, or a store
+  // that yields its edge or finds the write buffer full. A store that yields counts because it
+  // waits in a held entry from the next cycle.
+  always_comb begin
+    for (int p = 0; p < PORTS; p++) begin
+      m1_waits[p] = held_cancel[p] || m1_block[p] ||
+          (m1_edge[p] && !won_all[M1_A+p]) ||
+          (m1_edge[p] && m1_post[p] && seq.wbuf_free == '0);
+    end
+  end
+
+  // Order the accesses of one M1, the younger one waiting behind the older one
+  always_comb begin
+    for (int p = 0; p < PORTS; p++) begin
+      logic other;
+      other = p == PORT_A ? 1'b1 : 1'b0;
+      order_cancel[p] = held_cancel[p];
+      if (m1_valid[p] && m1_valid[other] && m1_first[other]) begin
+        if (m1_waits[other] && (m1_side[p] || (m1_ext[p] && m1_ext[other]))) begin
+          order_cancel[p] = 1'b1;
+        end
+        if (m1_reg_write[other] || (m1_side[other] && m1_side[p])) order_cancel[p] = 1'b1;
+      end
     end
   end
 

@@ -52,6 +52,7 @@ module fdsp_l1d_port
     access_t access;
     logic [BANKS-1:0] claim;
     row_t row;
+    logic ext;
     logic post;
     logic [BANK_BITS-1:0] write_bank;
     logic hit;
@@ -231,6 +232,8 @@ module fdsp_l1d_port
   assign sched.m1_edge = m1.access.we && allowed && !m1.reg_window;
   assign sched.m1_post = m1.ext && !hit;
   assign sched.m1_write_bank = write_bank;
+  assign sched.m1_we = m1.access.we;
+  assign sched.m1_ext = m1.ext;
   assign sched.m1_reg = m1.reg_window;
   assign sched.m1_fault = denied || m1.above;
 
@@ -322,6 +325,7 @@ module fdsp_l1d_port
     m1_slot.access = m1.access;
     m1_slot.claim = m1.claim;
     m1_slot.row = m1.row[write_bank[HALF_BIT]];
+    m1_slot.ext = m1.ext;
     m1_slot.post = sched.m1_post;
     m1_slot.write_bank = write_bank;
     m1_slot.hit = hit;
@@ -335,6 +339,7 @@ module fdsp_l1d_port
     c0_slot = '0;
     c0_slot.access = c0;
     c0_slot.claim = c0_class_claim;
+    c0_slot.ext = c0_ext;
   end
 
   // Keep, convert and fill held entries, the M1 access ahead of the C0 access
@@ -407,6 +412,7 @@ module fdsp_l1d_port
       sched.slot_row[j] = slot[j].row;
       sched.slot_post[j] = slot[j].post;
       sched.slot_write_bank[j] = slot[j].write_bank;
+      sched.slot_ext[j] = slot[j].ext;
     end
   end
 

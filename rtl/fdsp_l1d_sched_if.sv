@@ -31,6 +31,8 @@ interface fdsp_l1d_sched_if #(
   logic [BANK_BITS-1:0] m1_write_bank;
   logic m1_block;
   blk_kind_e m1_block_kind;
+  logic m1_we;
+  logic m1_ext;
   logic m1_reg;
   logic m1_fault;
 
@@ -46,6 +48,7 @@ interface fdsp_l1d_sched_if #(
   row_t [SLOTS-1:0] slot_row;
   logic [SLOTS-1:0] slot_post;
   logic [SLOTS-1:0][BANK_BITS-1:0] slot_write_bank;
+  logic [SLOTS-1:0] slot_ext;
   logic held_next;
   logic held_cancelled_next;
 
@@ -84,6 +87,8 @@ interface fdsp_l1d_sched_if #(
       output m1_write_bank,
       output m1_block,
       output m1_block_kind,
+      output m1_we,
+      output m1_ext,
       output m1_reg,
       output m1_fault,
       output slot_valid,
@@ -97,6 +102,7 @@ interface fdsp_l1d_sched_if #(
       output slot_row,
       output slot_post,
       output slot_write_bank,
+      output slot_ext,
       output held_next,
       output held_cancelled_next,
       input replay,
@@ -132,6 +138,8 @@ interface fdsp_l1d_sched_if #(
       input m1_write_bank,
       input m1_block,
       input m1_block_kind,
+      input m1_we,
+      input m1_ext,
       input m1_reg,
       input m1_fault,
       input slot_valid,
@@ -145,6 +153,7 @@ interface fdsp_l1d_sched_if #(
       input slot_row,
       input slot_post,
       input slot_write_bank,
+      input slot_ext,
       input held_next,
       input held_cancelled_next,
       output replay,
