@@ -927,3 +927,18 @@ TOP_top_random_layouts_free_s5 = fdsp_tb_top
 FILES_top_random_layouts_free_s5 = dv/tb/fdsp_tb.f
 SEED_top_random_layouts_free_s5 = 5
 ARGS_top_random_layouts_free_s5 = +TEST=random_layouts +FREE_BRANCHES=1 +BRANCH_PERCENT=20
+
+# Random branches with measured loops in zero-wait memories, and with random interrupt edges
+TESTS += top_random_flow_zero_wait_s6 top_random_flow_irq_s1 top_random_flow_irq_zero_wait_s2
+TOP_top_random_flow_zero_wait_s6 = fdsp_tb_top
+FILES_top_random_flow_zero_wait_s6 = dv/tb/fdsp_tb.f
+SEED_top_random_flow_zero_wait_s6 = 6
+ARGS_top_random_flow_zero_wait_s6 = +TEST=random_flow +FETCH_WAIT=zero +DATA_WAIT=zero
+TOP_top_random_flow_irq_s1 = fdsp_tb_top
+FILES_top_random_flow_irq_s1 = dv/tb/fdsp_tb.f
+SEED_top_random_flow_irq_s1 = 1
+ARGS_top_random_flow_irq_s1 = +TEST=random_flow_irq
+TOP_top_random_flow_irq_zero_wait_s2 = fdsp_tb_top
+FILES_top_random_flow_irq_zero_wait_s2 = dv/tb/fdsp_tb.f
+SEED_top_random_flow_irq_zero_wait_s2 = 2
+ARGS_top_random_flow_irq_zero_wait_s2 = +TEST=random_flow_irq +FETCH_WAIT=zero +DATA_WAIT=zero

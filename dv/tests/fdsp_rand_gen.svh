@@ -80,6 +80,28 @@ class fdsp_rand_gen;
   int header_target_count = 0;
   int span_target_count = 0;
 
+  // Options with free branch targets: register branches through A25, returns through NRP,
+  // and loops of straight packets between two marks, which run on a count of their own in
+  // B2 while B26 keeps the fuel. A26 holds zero for the return state.
+  int register_percent = 0;
+  int return_percent = 0;
+  int loop_percent = 0;
+  localparam int ADDRESS_REGISTER = 25;
+  localparam int ZERO_REGISTER = 26;
+  localparam int SAVED_FUEL_REGISTER = 26;
+  typedef struct {
+    bit [31:0] low_addr;
+    bit [31:0] high_addr;
+    string name;
+  } address_fixup_t;
+  address_fixup_t address_fixups[$];
+  int register_branch_count = 0;
+  int header_backward_count = 0;
+  int return_count = 0;
+  int loop_count = 0;
+  int loop_packets = 0;
+  bit single_transfers = 0;
+
   // Per-packet state
   bit packet_writes[int][longint];
   bit cross_used[2];
@@ -109,6 +131,9 @@ class fdsp_rand_gen;
     void'($value$plusargs("FREE_BRANCHES=%d", free_branches));
     void'($value$plusargs("BACKWARD_PERCENT=%d", backward_percent));
     void'($value$plusargs("FUEL=%d", fuel));
+    void'($value$plusargs("REGISTER_PERCENT=%d", register_percent));
+    void'($value$plusargs("RETURN_PERCENT=%d", return_percent));
+    void'($value$plusargs("LOOP_PERCENT=%d", loop_percent));
   endfunction
 
   // Set up the base and offset registers and fill the window
@@ -121,7 +146,10 @@ class fdsp_rand_gen;
     test.constant_pair(OFFSET_REGISTER, 32'(offset_value), OFFSET_REGISTER, 32'(offset_value));
     for (int register_number = 0; register_number < WRITABLE; register_number++)
     test.constant_pair(register_number, rng.next(), register_number, rng.next());
-    if (free_branches) test.constant(U_S2, FUEL_REGISTER, 32'(fuel));
+    if (free_branches) begin
+      test.constant(U_S2, FUEL_REGISTER, 32'(fuel));
+      test.constant(U_S1, ZERO_REGISTER, 32'h0);
+    end
   endfunction
 
   function int register_id(int side, int register_number);
@@ -384,6 +412,7 @@ class fdsp_rand_gen;
         rng.range(LS_B, LS_NDW);
     size = typ >= LS_DW ? 8 : typ >= LS_W ? 4 : typ >= LS_H ? 2 : 1;
     count = size == 8 ? 2 : 1;
+    if (single_transfers && (typ == LS_NW || typ == LS_NDW)) return 0;
     base = rng.range(0, 3);
     if (rng.chance(25)) begin
       mode   = AM_REG;
@@ -769,9 +798,121 @@ class fdsp_rand_gen;
     foreach (forward_names[index])
       count_target(packet_starts[forward_index[index] < last ? forward_index[index] : last],
                    forward_names[index]);
+    foreach (address_fixups[index])
+      patch_address(address_fixups[index].low_addr, address_fixups[index].high_addr,
+                    prog.addr(address_fixups[index].name));
+    address_fixups.delete();
     forward_names.delete();
     forward_index.delete();
     packet_starts.delete();
+  endfunction
+
+  // Write an address into the constants of an MVK and MVKH pair
+  function void patch_address(bit [31:0] low_addr, bit [31:0] high_addr, bit [31:0] value);
+    word_t w;
+    w = prog.img.read32(low_addr);
+    w[22:7] = value[15:0];
+    prog.img.write32(low_addr, w);
+    w = prog.img.read32(high_addr);
+    w[22:7] = value[31:16];
+    prog.img.write32(high_addr, w);
+  endfunction
+
+  // Load A25 with an address, patched in later when it is a forward label
+  function void load_address(bit [31:0] value, string name = "");
+    bit [31:0] low_addr;
+    bit [31:0] high_addr;
+    low_addr = prog.pkt(mvk(U_S1, 0, ADDRESS_REGISTER));
+    advance(1);
+    high_addr = prog.pkt(mvkh(U_S1, 0, ADDRESS_REGISTER));
+    advance(1);
+    if (name != "") address_fixups.push_back('{low_addr, high_addr, name});
+    else patch_address(low_addr, high_addr, value);
+  endfunction
+
+  // Branch to the address in A25, from .S1 or across from .S2. The MVKH packet and the branch
+  // packet are never targets, because a path that enters there would branch to a stale A25.
+  function void register_branch();
+    int u = rng.chance(50) ? U_S1 : U_S2;
+    string name;
+    plain_start();
+    if (rng.chance(backward_percent)) begin
+      int last = packet_starts.size() - 1;
+      int first = last > backward_distance ? last - backward_distance : 0;
+      bit [31:0] target = packet_starts[rng.range(first, last)];
+      name = $sformatf("%s_b%0d", prefix, backward_count++);
+      count_target(target, name);
+      load_address(target);
+      prog.add(breg(u, ADDRESS_REGISTER, u == U_S2, C_B2));
+      prog.add(rk(OPC_ADDK, U_L2, -1, FUEL_REGISTER, FUEL_REGISTER, 1'b0, C_B2));
+    end else begin
+      name = forward_target(rng.range(1, forward_distance));
+      load_address(0, name);
+      prog.add(breg(u, ADDRESS_REGISTER, u == U_S2, predicate()));
+    end
+    branch_addrs.push_back(prog.endp());
+    advance(1);
+    register_branch_count++;
+  endfunction
+
+  // Plain packets without a branch or a multi-cycle NOP
+  function void straight_packets(int count);
+    int kept_branch_percent = branch_percent;
+    int kept_nop_percent = nop_percent;
+    branch_percent = 0;
+    nop_percent = 0;
+    for (int index = 0; index < count; index++) packet();
+    branch_percent = kept_branch_percent;
+    nop_percent = kept_nop_percent;
+  endfunction
+
+  // B NRP to a forward target with an empty saved queue. The drain before it leaves no branch
+  // in flight, and its delay slots hold no branch, since a taken branch issued while the
+  // return is in flight is a return conflict.
+  function void return_branch();
+    string name;
+    drain();
+    name = forward_target(rng.range(1, forward_distance));
+    load_address(0, name);
+    void'(prog.pkt(
+        mvc_to(U_S2, CTL_NRP, ADDRESS_REGISTER, 1'b1), mvc_to(U_S1, CTL_NRQS, ZERO_REGISTER)
+    ));
+    advance(1);
+    branch_addrs.push_back(prog.pkt(bnrp(rng.chance(50) ? U_S1 : U_S2)));
+    advance(1);
+    straight_packets(5);
+    return_count++;
+  endfunction
+
+  // Loop of straight packets between two marks, run passes times on B2 as its count. The drains
+  // around it keep every other branch out, so the marks are stored exactly once each. Its
+  // accesses take one transfer each, because the second transfer of a split access stalls.
+  function void measured_loop(fdsp_test test);
+    string name = $sformatf("%s_loop%0d", prefix, loop_count);
+    int passes = rng.range(3, 4);
+    int length = rng.range(12, 20);
+    drain();
+    void'(prog.pkt(rk(OPC_ADDK, U_L2, 0, FUEL_REGISTER, SAVED_FUEL_REGISTER)));
+    test.constant(U_S2, FUEL_REGISTER, 32'(passes - 1));
+    test.mark($sformatf("loop %0d entry", loop_count));
+    prog.align_fp();
+    prog.label(name);
+    single_transfers = 1;
+    straight_packets(length);
+
+    // Branch with the count decrement, then the delay slots
+    prog.add_b(U_S1, name, C_B2);
+    prog.add(rk(OPC_ADDK, U_L2, -1, FUEL_REGISTER, FUEL_REGISTER, 1'b0, C_B2));
+    void'(prog.endp());
+    advance(1);
+    straight_packets(5);
+    single_transfers = 0;
+
+    test.mark($sformatf("loop %0d exit", loop_count));
+    void'(prog.pkt(rk(OPC_ADDK, U_L2, 0, SAVED_FUEL_REGISTER, FUEL_REGISTER)));
+    drain();
+    loop_count++;
+    loop_packets += passes * (length + 6);
   endfunction
 
   // -------------------------------------------------------------------------
@@ -784,6 +925,7 @@ class fdsp_rand_gen;
     word_t w;
     bit p;
     int jump;
+    string target;
   } slot_t;
 
   bit hibank;
@@ -793,6 +935,7 @@ class fdsp_rand_gen;
   int open_limit = 0;
   int open_cycles = 1;
   int header_count = 0;
+  int header_runs = 0;
   int compact_count = 0;
   int span_count = 0;
 
@@ -948,6 +1091,7 @@ class fdsp_rand_gen;
     slot.w = w;
     slot.p = 1;
     slot.jump = slot_jump;
+    slot.target = "";
     if (compact) compact_count++;
     else instruction_count++;
     open_slots++;
@@ -961,7 +1105,36 @@ class fdsp_rand_gen;
     slot.w = compact ? {16'h0, c_nop(1)} : nop(1);
     slot.p = 1;
     slot.jump = 0;
+    slot.target = "";
     open_slots++;
+  endfunction
+
+  // A backward branch in two 32-bit body words, with the fuel decrement on .L2
+  function bit backward_pair(ref slot_t slots[$]);
+    int u = rng.chance(50) ? U_S1 : U_S2;
+    int last = packet_starts.size() - 1;
+    int first = last > backward_distance ? last - backward_distance : 0;
+    slot_t slot;
+    if (last < 0 || branch_in_packet || unit_taken[u] || unit_taken[U_L2] ||
+        open_slots + 2 > open_limit)
+      return 0;
+    slot.compact = 0;
+    slot.w = bdisp(u, 0, C_B2);
+    slot.p = 1;
+    slot.jump = 0;
+    slot.target = $sformatf("%s_b%0d", prefix, backward_count++);
+    count_target(packet_starts[rng.range(first, last)], slot.target);
+    slots.push_back(slot);
+    slot.w = rk(OPC_ADDK, U_L2, -1, FUEL_REGISTER, FUEL_REGISTER, 1'b0, C_B2);
+    slot.target = "";
+    slots.push_back(slot);
+    unit_taken[u] = 1;
+    unit_taken[U_L2] = 1;
+    branch_in_packet = 1;
+    open_slots += 2;
+    instruction_count += 2;
+    header_backward_count++;
+    return 1;
   endfunction
 
   // One fetch packet with a header of the given layout, filled with random legal
@@ -987,6 +1160,14 @@ class fdsp_rand_gen;
         if (slots.size() > 0 && open_slots >= open_limit) begin
           slots[$].p = 0;
           end_packet();
+        end
+
+        // Two 32-bit words in a row may take a backward branch
+        if (free_branches && !compact && word < 6 && !layout[word+1] &&
+            rng.chance(branch_percent / 2) && rng.chance(backward_percent) &&
+            backward_pair(slots)) begin
+          word++;
+          continue;
         end
 
         // A slot that finds no free unit ends the packet, unless a NOP still fits.
@@ -1041,6 +1222,7 @@ class fdsp_rand_gen;
     next_starts = !slot.p;
     if (slot.jump > 0)
       prog.fixups.push_back('{address, forward_target(slot.jump), slot.compact ? 1 : 0});
+    if (slot.target != "") prog.fixups.push_back('{address, slot.target, 0});
   endfunction
 
   // Header packets start where no branch is in flight and at a fetch packet boundary
@@ -1051,6 +1233,41 @@ class fdsp_rand_gen;
       void'(prog.pkt(nop(1)));
       advance(1);
     end
+  endfunction
+
+  // Free-branch program of plain packets and runs of header packets, with register branches,
+  // returns and measured loops where their options are set. The first address of each step
+  // goes to steps.
+  function void flow(fdsp_test test, int packets, ref bit [31:0] steps[$]);
+    for (int index = 0; index < packets;) begin
+      steps.push_back(prog.here());
+      if (loop_percent > 0 && rng.chance(loop_percent)) begin
+        measured_loop(test);
+        index += 20;
+      end else if (return_percent > 0 && rng.chance(return_percent)) begin
+        return_branch();
+        index += 16;
+      end else if (rng.chance(15)) begin
+        int run = rng.range(1, 3);
+        header_start();
+        for (int count = 0; count < run; count++)
+        header_packet(rng.range(1, 127), count < run - 1 && rng.chance(50));
+        header_runs++;
+        index += 4 * run;
+      end else if (register_percent > 0 && rng.chance(register_percent)) begin
+        register_branch();
+        index += 3;
+      end else begin
+        packet();
+        index++;
+      end
+    end
+  endfunction
+
+  // Watchdog bound for a free-branch program: every taken backward branch repeats at most its
+  // distance and its delay slots, and the measured loops run on counts of their own
+  function longint unsigned flow_cycles(int packets);
+    return 64 * longint'(packets + loop_packets + fuel * (backward_distance + 6));
   endfunction
 
   // Let every write land and every branch finish

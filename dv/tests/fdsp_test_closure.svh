@@ -107,6 +107,57 @@ class irq_random_mixed_test extends fdsp_irq_test;
   endfunction
 endclass
 
+// The free-branch mix of random_flow with random interrupt edges at its packets. NMI is left
+// out, because an NMI entry between the NRP write and B NRP of a return would send that
+// return back to itself.
+class random_flow_irq_test extends fdsp_irq_test;
+  int packets = 600;
+  int placed_edge_percent = 10;
+
+  function new(string test_name, int unsigned test_seed);
+    super.new(test_name, test_seed);
+    min_interrupts = 10;
+    void'($value$plusargs("PACKETS=%d", packets));
+    void'($value$plusargs("EDGE_PERCENT=%d", placed_edge_percent));
+  endfunction
+
+  virtual function void build();
+    fdsp_rand_gen generator;
+    bit [31:0] steps[$];
+    int edges = 0;
+    generator = new(rng, prog, "flow_irq");
+    generator.free_branches = 1;
+    generator.use_m = 1;
+    generator.use_fp = 1;
+    if (!$test$plusargs("BRANCH_PERCENT")) generator.branch_percent = 20;
+    if (!$test$plusargs("BACKWARD_PERCENT")) generator.backward_percent = 40;
+    if (!$test$plusargs("REGISTER_PERCENT")) generator.register_percent = 4;
+    if (!$test$plusargs("RETURN_PERCENT")) generator.return_percent = 1;
+    if ($test$plusargs("LOOP_PERCENT")) $fatal(1, "%s: measured loops need a run without interrupts", name);
+    irq_prologue();
+    generator.setup(this);
+    generator.flow(this, packets, steps);
+    generator.drain();
+
+    // Edges on one to three maskable lines, some cycles after a step's first packet issues
+    foreach (steps[index]) begin
+      bit [12:0] lines = 0;
+      if (!rng.chance(placed_edge_percent)) continue;
+      for (int count = rng.range(1, 3); count > 0; count--) lines[rng.range(0, NMI_LINE - 1)] = 1'b1;
+      edge_at(steps[index], rng.range(1, 16), lines, rng.range(1, 4));
+      edges++;
+    end
+
+    // Each interrupt adds the handler's packets to the run
+    if (!$test$plusargs("MAX_CYCLES")) max_cycles = generator.flow_cycles(packets) + 200 * edges;
+    $display("[%s] %0d header packets in %0d runs, %0d forward and %0d backward branches, register branches %0d, returns through NRP %0d, edges placed %0d, watchdog %0d cycles",
+             name, generator.header_count, generator.header_runs, generator.forward_count,
+             generator.backward_count, generator.register_branch_count, generator.return_count,
+             edges, max_cycles);
+    irq_epilogue();
+  endfunction
+endclass
+
 // Closure tests that log exceptions: helpers shared by them
 class fdsp_closure_test extends fdsp_irq_test;
   localparam bit [31:0] NESTED = 32'h4000_0000;
@@ -586,6 +637,10 @@ function automatic fdsp_test create_closure_test(string name, int unsigned seed)
     end
     "irq_random_mixed": begin
       irq_random_mixed_test created = new(name, seed);
+      test = created;
+    end
+    "random_flow_irq": begin
+      random_flow_irq_test created = new(name, seed);
       test = created;
     end
     "bnrp_conflict": begin

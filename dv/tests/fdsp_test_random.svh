@@ -21,9 +21,11 @@ class random_legal_test extends fdsp_test;
 endclass
 
 // Random legal packets and header packets with branches to any packet start: loops,
-// skips, targets inside compact code and in packets that span two fetch packets
+// skips, targets inside compact code and in packets that span two fetch packets, register
+// branches, returns through NRP and measured loops
 class random_flow_test extends fdsp_test;
   int packets = 600;
+  int loops = 0;
 
   function new(string test_name, int unsigned test_seed);
     super.new(test_name, test_seed);
@@ -32,44 +34,57 @@ class random_flow_test extends fdsp_test;
 
   virtual function void build();
     fdsp_rand_gen generator;
-    int header_runs = 0;
-    longint unsigned bound;
+    bit [31:0] steps[$];
     generator = new(rng, prog, "flow");
     generator.free_branches = 1;
     generator.use_m = 1;
     generator.use_fp = 1;
     if (!$test$plusargs("BRANCH_PERCENT")) generator.branch_percent = 20;
     if (!$test$plusargs("BACKWARD_PERCENT")) generator.backward_percent = 40;
+    if (!$test$plusargs("REGISTER_PERCENT")) generator.register_percent = 4;
+    if (!$test$plusargs("RETURN_PERCENT")) generator.return_percent = 1;
+    if (!$test$plusargs("LOOP_PERCENT")) generator.loop_percent = 1;
     prologue();
     generator.setup(this);
-
-    // Plain packets and runs of header packets, some chained into the next
-    for (int index = 0; index < packets; ) begin
-      if (rng.chance(15)) begin
-        int run = rng.range(1, 3);
-        generator.header_start();
-        for (int count = 0; count < run; count++)
-        generator.header_packet(rng.range(1, 127), count < run - 1 && rng.chance(50));
-        header_runs++;
-        index += 4 * run;
-      end else begin
-        generator.packet();
-        index++;
-      end
-    end
+    generator.flow(this, packets, steps);
     generator.drain();
+    loops = generator.loop_count;
+    if (!$test$plusargs("MAX_CYCLES")) max_cycles = generator.flow_cycles(packets);
+    report_mix(generator);
+    epilogue();
+  endfunction
 
-    // Size the watchdog from the packets that can run: every taken backward branch
-    // repeats at most its distance and its delay slots
-    bound = 64 * longint'(packets + generator.fuel * (generator.backward_distance + 6));
-    if (!$test$plusargs("MAX_CYCLES")) max_cycles = bound;
-    $display("[%s] %0d header packets in %0d runs, %0d forward and %0d backward branches (%0d 32-bit and %0d compact in header packets), fuel %0d, watchdog %0d cycles",
-             name, generator.header_count, header_runs, generator.forward_count,
+  function void report_mix(fdsp_rand_gen generator);
+    $display("[%s] %0d header packets in %0d runs, %0d forward and %0d backward branches (%0d 32-bit and %0d compact forward and %0d backward in header packets), fuel %0d, watchdog %0d cycles",
+             name, generator.header_count, generator.header_runs, generator.forward_count,
              generator.backward_count, generator.header_branch_count,
-             generator.compact_branch_count, generator.fuel, max_cycles);
+             generator.compact_branch_count, generator.header_backward_count, generator.fuel,
+             max_cycles);
+    $display("[%s] register branches %0d, returns through NRP %0d, measured loops %0d of %0d packets in all",
+             name, generator.register_branch_count, generator.return_count, generator.loop_count,
+             generator.loop_packets);
     $display("[%s] targets: %0d in header packets, %0d at packets that span two fetch packets",
              name, generator.header_target_count, generator.span_target_count);
-    epilogue();
+  endfunction
+
+  // With zero-wait memories a loop of straight packets runs without a stall cycle
+  virtual function int measure(longint unsigned cycles[$], longint unsigned stalls[$]);
+    bit zero_wait = fetch_profile == WAIT_ZERO && data_profile == WAIT_ZERO;
+    int errors = 0;
+    if (stalls.size() != 2 * loops) begin
+      $error("%s: %0d marks seen, %0d expected", name, stalls.size(), 2 * loops);
+      return 1;
+    end
+    for (int index = 0; index < loops; index++) begin
+      if (zero_wait && stalls[2*index+1] != stalls[2*index]) begin
+        $error("%s: loop %0d took %0d stall cycles, none expected with zero-wait memories", name,
+               index, stalls[2*index+1] - stalls[2*index]);
+        errors++;
+      end
+    end
+    if (!zero_wait && loops > 0)
+      $display("[%s] stall cycles in the loops are checked only with zero-wait memories", name);
+    return errors;
   endfunction
 endclass
 
