@@ -942,3 +942,14 @@ TOP_top_random_flow_irq_zero_wait_s2 = fdsp_tb_top
 FILES_top_random_flow_irq_zero_wait_s2 = dv/tb/fdsp_tb.f
 SEED_top_random_flow_irq_zero_wait_s2 = 2
 ARGS_top_random_flow_irq_zero_wait_s2 = +TEST=random_flow_irq +FETCH_WAIT=zero +DATA_WAIT=zero
+
+# Seeds of random_flow_irq from long runs that take too few interrupts, kept as known failures
+TESTS += top_random_flow_irq_s28 top_random_flow_irq_zero_wait_s35
+TOP_top_random_flow_irq_s28 = fdsp_tb_top
+FILES_top_random_flow_irq_s28 = dv/tb/fdsp_tb.f
+SEED_top_random_flow_irq_s28 = 28
+ARGS_top_random_flow_irq_s28 = +TEST=random_flow_irq
+TOP_top_random_flow_irq_zero_wait_s35 = fdsp_tb_top
+FILES_top_random_flow_irq_zero_wait_s35 = dv/tb/fdsp_tb.f
+SEED_top_random_flow_irq_zero_wait_s35 = 35
+ARGS_top_random_flow_irq_zero_wait_s35 = +TEST=random_flow_irq +FETCH_WAIT=zero +DATA_WAIT=zero
