@@ -39,10 +39,11 @@ This is release 1.0 of `fdsp_cluster`. It contains every feature listed below: t
 with its file lists, the specification, the register header, the testbench with its reference
 model and tests, the formal proofs, the synthesis constraints in `syn/` and the layout settings in
 `pnr/`. The figures under Measured results come from `.ci/run` and from `make synth` and
-`make pnr`, all on the RTL of this release. No test fails (`dv/known_failures.txt` lists none),
-and no data corruption or hang is known. The known issues at the end are one synthesis path
-group that misses the clock before repair, the throughput with random-wait program memory, and
-the limits of the checks.
+`make pnr`, all on the RTL of this release. No test of the release failed, and no data corruption
+or hang is known. Two seeds of `random_flow_irq` added since fail on the test's own minimum of
+interrupts and are listed in `dv/known_failures.txt`. The known issues at the end are one
+synthesis path group that misses the clock before repair, the throughput with random-wait
+program memory, and the limits of the checks.
 
 ## Features
 
@@ -119,9 +120,25 @@ By default the generator branches only to the packet right after the delay slots
 own packet or any of the 48 before it, including packets in header fetch packets and packets that
 span two fetch packets. Backward branches are predicated on B2, which starts at `+FUEL` (24) and
 is decremented in the same packet, so at most that many are taken. `+BACKWARD_PERCENT` sets their
-share of the branches. Header packets hold forward branches only, 32-bit ones and compact ones
-under a random header predicate. The `random_flow` test turns the option on and mixes plain and
-header packets. Circular accesses cannot be combined with it.
+share of the branches. Header packets hold forward branches, 32-bit ones and compact ones under
+a random header predicate, and backward 32-bit branches with the decrement in the next body
+word. Circular accesses cannot be combined with the option.
+
+The `random_flow` test turns the option on and mixes plain and header packets with three more
+kinds of step, each drawn with its own chance in percent:
+
+| Step | Plusarg and default | What it places |
+|---|---|---|
+| Register branch | `+REGISTER_PERCENT=4` | MVK and MVKH of a target into A25 in two packets that are never targets, then `B` on A25 from .S1 or across from .S2, forward or backward |
+| Return | `+RETURN_PERCENT=1` | After a drain, NRP from A25 and NRQS from the zero in A26, then `B NRP` to a forward target with no branch in its delay slots |
+| Measured loop | `+LOOP_PERCENT=1` | After a drain, 12 to 20 straight packets and a branch with its delay slots between two marks, run three or four times on a count in B2 while B26 keeps the fuel |
+
+With zero-wait memories (`+FETCH_WAIT=zero +DATA_WAIT=zero`) `random_flow` fails when a stall
+cycle falls between the two marks of a measured loop. Its accesses take one transfer each,
+because the second transfer of a split access is a stall cycle. The `random_flow_irq` test runs
+the same mix without measured loops under the interrupt handlers of the interrupt tests, and
+places edges on one to three of the maskable lines at 10% of the steps (`+EDGE_PERCENT`), 1 to
+16 cycles after the first packet of the step issues.
 
 The RTL is in `rtl/` (`rtl/fdsp_cluster.f` is the shipped file list and `rtl/fdsp_checkers.f`
 adds the bound checker modules). The testbench is in `dv/`: memory models, the instruction-set
@@ -240,11 +257,28 @@ its reason.
   directed `port_overlap` tests, which accept either order of the two transfers even when they
   are granted in different cycles (grant order is checked by `dport_order`). The random programs
   leave them out.
-- The free-branch mix of the random programs (`random_flow`) does not branch backwards from
-  header fetch packets, into the middle of an execute packet or to a header word, and does not
-  combine with register branches, returns, interrupts, circular accesses or illegal packets. Its
-  fixed seeds missed four of the 21 front-end and dispatch mutants in a trial run (m001, m107,
-  m108, m111), so stream switches still rest on the directed front-end tests.
+- The free-branch mix (`random_flow` and `random_flow_irq`) does not branch into the middle of an
+  execute packet or to a header word, and has no backward compact branch. Register branches are
+  loaded only in plain packets. Returns in main code are only `B NRP` after a drain, so no return
+  issues with a branch in flight or from a header packet, and only the interrupt handlers issue
+  `B IRP`. The mix leaves out NMI, circular accesses and illegal packets, and `random_flow_irq`
+  has no measured loops.
+- The stall check of the measured loops applies only with zero-wait memories, to loops of one
+  branch without split accesses. That such a loop never stalls rests on the request order of the
+  fetch unit, as the loop checks of `fe_full_loops` do. The specification states only that loops
+  shorter than six packets stall.
+- The 21 front-end and dispatch mutants were run against each of the eight passing fixed seeds of
+  `random_flow`, `random_layouts` with free branches and `random_flow_irq`, outside
+  `make mutants`, through the Makefile's `build/mutants/<id>/result` rule with a copy of the table
+  that names each seed's test. m001 was killed only by the stall check of the two zero-wait seeds
+  of `random_flow`, since by a reading of the RTL it only slows the fetch of a stream after a
+  switch, and m107 only by the two seeds of `random_flow_irq`. m108 and m111 survived every seed, and m012 survived both
+  seeds of `random_flow_irq`. The table still runs each row against its own unit test.
+- `top_random_flow_irq_s28` and `top_random_flow_irq_zero_wait_s35` take 8 and 7 interrupts, fewer
+  than the 10 that `random_flow_irq` requires, and fail. They came from `make stress` runs of
+  `random_flow_irq` over seeds 3 to 30 with random waits and 31 to 45 with zero-wait memories, in
+  the simulator and in Verilator, where every other seed passed. Runs of `random_flow` over seeds
+  13 to 40 with zero-wait memories and 100 to 119 with random waits passed in both.
 - The resets inside handlers (`reset_handlers`) drop a store in flight in only one or two of
   their nine resets, and the sweep of interrupt edges over the exception entry
   (`exc_entry_edges`) reaches every entry cycle only with zero-wait memories.
