@@ -17,6 +17,7 @@ module fdsp_l1d_bank_arb_checker
     input logic [2*SLOTS-1:0] held_replay,
     input logic [2*SLOTS-1:0] held_write,
     input logic [2*SLOTS-1:0][SEQ_BITS:0] held_age,
+    input logic [2*SLOTS-1:0] held_ext,
     input logic [SLOTS-1:0] slot_valid_a,
     input logic [SLOTS-1:0] slot_valid_b,
     input logic gnt_a,
@@ -33,6 +34,12 @@ module fdsp_l1d_bank_arb_checker
     input logic [PORTS-1:0] m1_valid,
     input logic [PORTS-1:0] m1_cancel,
     input logic [PORTS-1:0] m1_blocked,
+    input logic [PORTS-1:0][SEQ_BITS:0] m1_age,
+    input logic [PORTS-1:0] m1_we,
+    input logic [PORTS-1:0] m1_ext,
+    input logic [PORTS-1:0] m1_reg,
+    input logic [PORTS-1:0] m1_fault,
+    input logic [PORTS-1:0] m1_edge,
     input logic [CLAIMANTS-1:0] store_go
 );
 
@@ -47,6 +54,26 @@ module fdsp_l1d_bank_arb_checker
   logic [BANKS-1:0] oldest_wins;
   logic spans_ok;
   logic window;
+
+  // Ordered classes of the M1 accesses
+  logic [PORTS-1:0] effect;
+  logic [PORTS-1:0] side;
+  logic [PORTS-1:0] older_held_any;
+  logic [PORTS-1:0] older_held_ext;
+  logic [PORTS-1:0] older_own_replay;
+  logic [PORTS-1:0] older_in_m1;
+  logic [PORTS-1:0] older_in_m1_waits;
+
+  // Age order from the distance to the current grant cycle
+  function automatic logic earlier(logic [SEQ_BITS-1:0] now, logic [SEQ_BITS:0] first,
+                                   logic [SEQ_BITS:0] second);
+    logic [SEQ_BITS-1:0] first_distance;
+    logic [SEQ_BITS-1:0] second_distance;
+    first_distance = now - first[SEQ_BITS:1];
+    second_distance = now - second[SEQ_BITS:1];
+    return first_distance > second_distance ||
+        (first_distance == second_distance && !first[0] && second[0]);
+  endfunction
 
   // Rank claimants by how many grant cycles ago they were granted, port A first in a cycle
   always_comb begin
@@ -80,6 +107,27 @@ module fdsp_l1d_bank_arb_checker
   end
 
   assign window = start || op_state == OP_RUNNING;
+
+  // Find older held and same-M1 accesses of each M1 access
+  always_comb begin
+    for (int p = 0; p < PORTS; p++) begin
+      effect[p] = m1_valid[p] && !m1_cancel[p];
+      side[p] = m1_reg[p] || m1_fault[p];
+      older_held_any[p] = 1'b0;
+      older_held_ext[p] = 1'b0;
+      older_own_replay[p] = 1'b0;
+      for (int s = 0; s < 2 * SLOTS; s++) begin
+        if ((held_replay[s] || held_write[s]) && earlier(grant_seq, held_age[s], m1_age[p])) begin
+          older_held_any[p] = 1'b1;
+          if (held_ext[s]) older_held_ext[p] = 1'b1;
+          if (held_replay[s] && s / SLOTS == p) older_own_replay[p] = 1'b1;
+        end
+      end
+      older_in_m1[p] = m1_valid[0] && m1_valid[1] && earlier(grant_seq, m1_age[1-p], m1_age[p]);
+      older_in_m1_waits[p] = older_in_m1[p] &&
+          (m1_cancel[1-p] || (m1_edge[1-p] && !m1_blocked[1-p] && !store_go[M1_A+1-p]));
+    end
+  end
 
   // One user per bank, the oldest claimant
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
@@ -146,6 +194,41 @@ module fdsp_l1d_bank_arb_checker
   cancel_or_block :
   assert property (@(posedge clk) disable iff (!rst_n) (m1_cancel & m1_blocked) == '0);
 
+  // Register accesses and faults wait for every older held access, external accesses for every
+  // older held external one
+  for (genvar p = 0; p < PORTS; p++) begin : g_order
+    side_effect_behind_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        spans_ok && effect[p] && side[p] |-> !older_held_any[p]);
+
+    external_effect_behind_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        spans_ok && effect[p] && m1_ext[p] |-> !older_held_ext[p]);
+
+    // Same M1: the younger waits for an older one of its class that does not take effect now
+    external_behind_waiting_m1 :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        spans_ok && older_in_m1_waits[p] && m1_ext[p] && m1_ext[1-p] |-> !effect[p]);
+
+    side_behind_waiting_m1 :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        spans_ok && older_in_m1_waits[p] && side[p] |-> !effect[p]);
+
+    behind_register_write :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        spans_ok && older_in_m1[p] && m1_reg[1-p] && m1_we[1-p] |-> m1_cancel[p]);
+
+    side_pair_in_order :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        spans_ok && older_in_m1[p] && side[1-p] && side[p] |-> m1_cancel[p]);
+
+    // The SRAM part is held back only for port order, a blocking operation or a register write
+    sram_not_held_for_order :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        spans_ok && m1_valid[p] && m1_cancel[p] && !m1_ext[p] && !side[p] |->
+        older_own_replay[p] || accept != '0 || (older_in_m1[p] && m1_reg[1-p] && m1_we[1-p]));
+  end
+
   // Write buffer entries
   posts_fit :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -168,6 +251,7 @@ bind fdsp_l1d_bank_arb fdsp_l1d_bank_arb_checker #(
     .held_replay(held_replay),
     .held_write(held_write),
     .held_age(held_age),
+    .held_ext(held_ext),
     .slot_valid_a(sched_a.slot_valid),
     .slot_valid_b(sched_b.slot_valid),
     .gnt_a(sched_a.gnt),
@@ -184,5 +268,11 @@ bind fdsp_l1d_bank_arb fdsp_l1d_bank_arb_checker #(
     .m1_valid({sched_b.m1_valid, sched_a.m1_valid}),
     .m1_cancel(m1_cancel),
     .m1_blocked(m1_blocked),
+    .m1_age({sched_b.m1_age, sched_a.m1_age}),
+    .m1_we({sched_b.m1_we, sched_a.m1_we}),
+    .m1_ext({sched_b.m1_ext, sched_a.m1_ext}),
+    .m1_reg({sched_b.m1_reg, sched_a.m1_reg}),
+    .m1_fault({sched_b.m1_fault, sched_a.m1_fault}),
+    .m1_edge({sched_b.m1_edge, sched_a.m1_edge}),
     .store_go(store_go)
 );
