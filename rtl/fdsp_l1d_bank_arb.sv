@@ -82,6 +82,7 @@ module fdsp_l1d_bank_arb
   logic [2*SLOTS-1:0] held_replay;
   logic [2*SLOTS-1:0] held_write;
   logic [2*SLOTS-1:0] held_ext;
+  logic [2*SLOTS-1:0] held_reg_write;
   logic [2*SLOTS-1:0][AGE_BITS-1:0] held_age;
 
   // Replay choice
@@ -214,6 +215,8 @@ module fdsp_l1d_bank_arb
       held_write[SLOTS+j] = sched_b.slot_valid[j] && sched_b.slot_write[j];
       held_ext[j] = sched_a.slot_ext[j];
       held_ext[SLOTS+j] = sched_b.slot_ext[j];
+      held_reg_write[j] = sched_a.slot_reg[j] && sched_a.slot_we[j];
+      held_reg_write[SLOTS+j] = sched_b.slot_reg[j] && sched_b.slot_we[j];
       held_age[j] = sched_a.slot_age[j];
       held_age[SLOTS+j] = sched_b.slot_age[j];
     end
@@ -273,7 +276,9 @@ module fdsp_l1d_bank_arb
   assign m1_first[PORT_B] = !m1_first[PORT_A];
 
   // Cancel behind an older held access: of the own port for response order, of either port
-  // when the M1 access is a register access or faults, or when both are external
+  // when the M1 access is a register access or faults, or when both are external. A held
+  // register store holds back every younger access, SRAM part included, because its write
+  // (SIZE, protection, attributes) must apply to every access granted after it.
   always_comb begin
     for (int p = 0; p < PORTS; p++) begin
       replay_older_any[p] = 1'b0;
@@ -284,7 +289,7 @@ module fdsp_l1d_bank_arb
           if (s / SLOTS == p) held_cancel[p] = 1'b1;
         end
         if ((held_replay[s] || held_write[s]) && older(held_age[s], m1_age[p]) &&
-            (m1_side[p] || (m1_ext[p] && held_ext[s]))) begin
+            (m1_side[p] || (m1_ext[p] && held_ext[s]) || held_reg_write[s])) begin
           held_cancel[p] = 1'b1;
         end
       end

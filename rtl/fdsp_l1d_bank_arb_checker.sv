@@ -18,6 +18,7 @@ module fdsp_l1d_bank_arb_checker
     input logic [2*SLOTS-1:0] held_write,
     input logic [2*SLOTS-1:0][SEQ_BITS:0] held_age,
     input logic [2*SLOTS-1:0] held_ext,
+    input logic [2*SLOTS-1:0] held_reg_write,
     input logic [SLOTS-1:0] slot_valid_a,
     input logic [SLOTS-1:0] slot_valid_b,
     input logic gnt_a,
@@ -60,6 +61,7 @@ module fdsp_l1d_bank_arb_checker
   logic [PORTS-1:0] side;
   logic [PORTS-1:0] older_held_any;
   logic [PORTS-1:0] older_held_ext;
+  logic [PORTS-1:0] older_held_reg_write;
   logic [PORTS-1:0] older_own_replay;
   logic [PORTS-1:0] older_in_m1;
   logic [PORTS-1:0] older_in_m1_waits;
@@ -115,11 +117,13 @@ module fdsp_l1d_bank_arb_checker
       side[p] = m1_reg[p] || m1_fault[p];
       older_held_any[p] = 1'b0;
       older_held_ext[p] = 1'b0;
+      older_held_reg_write[p] = 1'b0;
       older_own_replay[p] = 1'b0;
       for (int s = 0; s < 2 * SLOTS; s++) begin
         if ((held_replay[s] || held_write[s]) && earlier(grant_seq, held_age[s], m1_age[p])) begin
           older_held_any[p] = 1'b1;
           if (held_ext[s]) older_held_ext[p] = 1'b1;
+          if (held_reg_write[s]) older_held_reg_write[p] = 1'b1;
           if (held_replay[s] && s / SLOTS == p) older_own_replay[p] = 1'b1;
         end
       end
@@ -205,6 +209,10 @@ module fdsp_l1d_bank_arb_checker
     assert property (@(posedge clk) disable iff (!rst_n)
         spans_ok && effect[p] && m1_ext[p] |-> !older_held_ext[p]);
 
+    any_effect_behind_held_register_write :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        spans_ok && effect[p] |-> !older_held_reg_write[p]);
+
     // Same M1: the younger waits for an older one of its class that does not take effect now
     external_behind_waiting_m1 :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -226,7 +234,8 @@ module fdsp_l1d_bank_arb_checker
     sram_not_held_for_order :
     assert property (@(posedge clk) disable iff (!rst_n)
         spans_ok && m1_valid[p] && m1_cancel[p] && !m1_ext[p] && !side[p] |->
-        older_own_replay[p] || accept != '0 || (older_in_m1[p] && m1_reg[1-p] && m1_we[1-p]));
+        older_own_replay[p] || older_held_reg_write[p] || accept != '0 ||
+        (older_in_m1[p] && m1_reg[1-p] && m1_we[1-p]));
   end
 
   // Write buffer entries
@@ -252,6 +261,7 @@ bind fdsp_l1d_bank_arb fdsp_l1d_bank_arb_checker #(
     .held_write(held_write),
     .held_age(held_age),
     .held_ext(held_ext),
+    .held_reg_write({sched_b.slot_reg & sched_b.slot_we, sched_a.slot_reg & sched_a.slot_we}),
     .slot_valid_a(sched_a.slot_valid),
     .slot_valid_b(sched_b.slot_valid),
     .gnt_a(sched_a.gnt),

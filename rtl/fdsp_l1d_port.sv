@@ -53,6 +53,7 @@ module fdsp_l1d_port
     logic [BANKS-1:0] claim;
     row_t row;
     logic ext;
+    logic reg_window;
     logic post;
     logic [BANK_BITS-1:0] write_bank;
     logic hit;
@@ -326,6 +327,7 @@ module fdsp_l1d_port
     m1_slot.claim = m1.claim;
     m1_slot.row = m1.row[write_bank[HALF_BIT]];
     m1_slot.ext = m1.ext;
+    m1_slot.reg_window = m1.reg_window;
     m1_slot.post = sched.m1_post;
     m1_slot.write_bank = write_bank;
     m1_slot.hit = hit;
@@ -340,6 +342,7 @@ module fdsp_l1d_port
     c0_slot.access = c0;
     c0_slot.claim = c0_class_claim;
     c0_slot.ext = c0_ext;
+    c0_slot.reg_window = c0_reg;
   end
 
   // Keep, convert and fill held entries, the M1 access ahead of the C0 access
@@ -413,6 +416,7 @@ module fdsp_l1d_port
       sched.slot_post[j] = slot[j].post;
       sched.slot_write_bank[j] = slot[j].write_bank;
       sched.slot_ext[j] = slot[j].ext;
+      sched.slot_reg[j] = slot[j].reg_window;
     end
   end
 

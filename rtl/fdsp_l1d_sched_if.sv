@@ -49,6 +49,7 @@ interface fdsp_l1d_sched_if #(
   logic [SLOTS-1:0] slot_post;
   logic [SLOTS-1:0][BANK_BITS-1:0] slot_write_bank;
   logic [SLOTS-1:0] slot_ext;
+  logic [SLOTS-1:0] slot_reg;
   logic held_next;
   logic held_cancelled_next;
 
@@ -103,6 +104,7 @@ interface fdsp_l1d_sched_if #(
       output slot_post,
       output slot_write_bank,
       output slot_ext,
+      output slot_reg,
       output held_next,
       output held_cancelled_next,
       input replay,
@@ -154,6 +156,7 @@ interface fdsp_l1d_sched_if #(
       input slot_post,
       input slot_write_bank,
       input slot_ext,
+      input slot_reg,
       input held_next,
       input held_cancelled_next,
       output replay,
