@@ -29,9 +29,9 @@ task automatic test_corner_same_bank();
   timing_stop();
   expect_grant(PORT_B, t + 1, 1'b0, RAM_BASE + 32'h058);
   directed_check(port_trace_at(t + 2).gnt === 2'b01 && port_trace_at(t + 3).gnt === 2'b01 && port_trace_at(t + 4).gnt === 2'b11,
-        "store yielding diagram: grants not 01, 01, 11 in cycles 3 to 5");
+                 "store yielding diagram: grants not 01, 01, 11 in cycles 3 to 5");
   directed_check(next_rvalid(PORT_A, t, t + 8) == t + 3 && next_rvalid(PORT_B, t, t + 8) == t + 5,
-        "store yielding diagram: load data not in cycles 4 and 6");
+                 "store yielding diagram: load data not in cycles 4 and 6");
 
   // Load hits diagram
   cache_on(SIZE_8K);
@@ -224,7 +224,7 @@ task automatic test_corner_both_miss();
   expect_grant(PORT_B, t, 1'b0, held_miss);
   expect_grant(PORT_A, t + 1, 1'b0, new_miss);
   directed_check(first_stall(t, this_cycle() - 1, 1'b1) == t + 3,
-        $sformatf("l1d_stall rose in cycle %0d, expected %0d", first_stall(t, this_cycle() - 1, 1'b1), t + 3));
+                 $sformatf("l1d_stall rose in cycle %0d, expected %0d", first_stall(t, this_cycle() - 1, 1'b1), t + 3));
 endtask
 
 // Accesses granted right after a miss are held and run again
@@ -251,49 +251,54 @@ task automatic test_corner_replay();
   end
 endtask
 
-// Write buffer full, and two stores posted at one edge with one entry free
+// Write buffer full, and two stores posted at one edge with one entry free. The oldest write
+// leaves its entry for the request register, so five writes fit before a store blocks.
 task automatic test_corner_wbuf_full();
   longint t;
-  longint rise;
-  logic [31:0] stores[6];
+  logic [31:0] stores[7];
   set_port_rates(100, 100);
-  for (int index = 0; index < 6; index++) stores[index] = external_addr(UNCACHED_REGION, 1, index, index);
+  for (int index = 0; index < 7; index++) stores[index] = external_addr(UNCACHED_REGION, 1, index, index);
 
-  // Four posted stores fit, the fifth blocks
-  $display("[%s] five posted stores with the shared memory accepting nothing", test_name);
+  // Five posted stores fit, the sixth blocks
+  $display("[%s] six posted stores with the shared memory accepting nothing", test_name);
   set_memory(0, 4, 1);
   for (int index = 0; index < WBUF_ENTRIES; index++) store(PORT_A, stores[index], rng.next64());
   wait_ports();
   idle(4);
-  directed_check(stall_count(this_cycle() - 10, this_cycle() - 1) == 0, "l1d_stall rose before the write buffer was full");
+  store(PORT_B, stores[4], rng.next64());
+  wait_ports();
+  idle(4);
+  directed_check(stall_count(this_cycle() - 16, this_cycle() - 1) == 0,
+                 "l1d_stall rose before four entries and the request register were taken");
   @(negedge clk);
   t = this_cycle() + 1;
-  store(PORT_B, stores[4], rng.next64());
+  store(PORT_A, stores[5], rng.next64());
   idle(12);
   directed_check(first_stall(t, this_cycle() - 1, 1'b1) == t + 2,
-        $sformatf("fifth posted store granted in cycle %0d: l1d_stall rose in cycle %0d, expected %0d",
-                  t, first_stall(t, this_cycle() - 1, 1'b1), t + 2));
+                 $sformatf("sixth posted store granted in cycle %0d: l1d_stall rose in cycle %0d, expected %0d",
+                           t, first_stall(t, this_cycle() - 1, 1'b1), t + 2));
   set_memory(100, 4, 1);
   drain();
 
-  // Three entries taken, then A and B post in one cycle
+  // Four writes waiting leave one entry, then A and B post in one cycle
   $display("[%s] two stores posted at one edge with one entry free", test_name);
   set_memory(0, 4, 1);
-  for (int index = 0; index < 3; index++) store(PORT_A, stores[index], rng.next64());
+  for (int index = 0; index < WBUF_ENTRIES; index++) store(PORT_A, stores[index], rng.next64());
   wait_ports();
   idle(4);
   @(negedge clk);
   t = this_cycle() + 1;
-  store(PORT_A, stores[3], rng.next64());
-  store(PORT_B, stores[5], rng.next64());
+  store(PORT_A, stores[4], rng.next64());
+  store(PORT_B, stores[6], rng.next64());
   idle(12);
-  expect_grant(PORT_A, t, 1'b1, stores[3]);
-  expect_grant(PORT_B, t, 1'b1, stores[5]);
+  expect_grant(PORT_A, t, 1'b1, stores[4]);
+  expect_grant(PORT_B, t, 1'b1, stores[6]);
   directed_check(first_stall(t, this_cycle() - 1, 1'b1) == t + 2,
-        $sformatf("l1d_stall rose in cycle %0d, expected %0d for B's store", first_stall(t, this_cycle() - 1, 1'b1), t + 2));
+                 $sformatf("l1d_stall rose in cycle %0d, expected %0d for B's store",
+                           first_stall(t, this_cycle() - 1, 1'b1), t + 2));
   set_memory(100, 4, 1);
   drain();
-  for (int index = 0; index < 6; index++) load(index % 2, stores[index]);
+  for (int index = 0; index < 7; index++) load(index % 2, stores[index]);
   drain();
 endtask
 
@@ -330,7 +335,7 @@ task automatic test_corner_dirty_victim();
     drain();
     set = line_set(victim);
     directed_check(model.dirty[line_way(victim)][set] && int'(model.lru[set]) != line_way(victim),
-          "set-up failed: the dirty line is not the one the LRU bit names");
+                   "set-up failed: the dirty line is not the one the LRU bit names");
 
     // Evict the other way first, so that the dirty line is the next victim
     load(PORT_A, external_addr(CACHED_REGION, 2 * round + 9, 24 + round, 0));
@@ -366,8 +371,8 @@ function automatic void expect_bus_fault_rise(string label, longint first);
       break;
     end
   directed_check(ends.size() > 0 && rise == ends[0] + 2,
-        $sformatf("%s: l1d_fault rose in cycle %0d, the failed response ended in cycle %0d", label, rise,
-                  ends.size() > 0 ? ends[0] : -1));
+                 $sformatf("%s: l1d_fault rose in cycle %0d, the failed response ended in cycle %0d", label, rise,
+                           ends.size() > 0 ? ends[0] : -1));
 endfunction
 
 // Errors on each response kind
@@ -532,8 +537,8 @@ task automatic test_corner_fault_overflow();
   load(PORT_A, above);
   drain();
   directed_check(port_trace_at(t + 1).fault === 1'b0 && port_trace_at(t + 2).fault === 1'b1,
-        $sformatf("l1d_fault %b%b in cycles %0d and %0d after a fault granted in %0d",
-                  port_trace_at(t + 1).fault, port_trace_at(t + 2).fault, t + 1, t + 2, t));
+                 $sformatf("l1d_fault %b%b in cycles %0d and %0d after a fault granted in %0d",
+                           port_trace_at(t + 1).fault, port_trace_at(t + 2).fault, t + 1, t + 2, t));
   load(PORT_A, REG_BASE + 32'h0F00);
   drain();
   read_record_checked(PORT_A);
@@ -642,8 +647,8 @@ task automatic command_case(string label, int port, logic [2:0] command, logic [
   directed_check(windows_start.size() == 1, $sformatf("%s: %0d stall windows, expected one", label, windows_start.size()));
   if (windows_start.size() == 1 && ends.size() > 0)
     directed_check(windows_end[0] >= ends[$],
-          $sformatf("%s: l1d_stall fell after cycle %0d, before the last write response in cycle %0d",
-                    label, windows_end[0], ends[$]));
+                   $sformatf("%s: l1d_stall fell after cycle %0d, before the last write response in cycle %0d",
+                             label, windows_end[0], ends[$]));
   if (!reload) return;
   for (int tag_index = 0; tag_index < 4; tag_index++)
     for (int line_index = 0; line_index < 6; line_index++)

@@ -278,8 +278,8 @@ function automatic void expect_rdata(int port, longint granted, logic [63:0] val
   longint at;
   at = next_rvalid(port, granted + 2, this_cycle() - 1);
   directed_check(at > 0 && port_trace_at(at).rdata[port] === value,
-        $sformatf("%s: port %s returned %h in cycle %0d, expected %h", label, port_name(port),
-                  at > 0 ? port_trace_at(at).rdata[port] : 64'bx, at, value));
+                 $sformatf("%s: port %s returned %h in cycle %0d, expected %h", label, port_name(port),
+                           at > 0 ? port_trace_at(at).rdata[port] : 64'bx, at, value));
 endfunction
 
 function automatic longint first_stall(longint first, longint last, bit level);
@@ -371,7 +371,7 @@ task automatic read_record_checked(int port);
   read_faults(port);
   wait_ports();
   directed_check(model.unknown_record_reads == reads_before,
-        "the model could not predict a fault record read, so it went unchecked");
+                 "the model could not predict a fault record read, so it went unchecked");
 endtask
 
 // Cache of a size with the test's region cacheable

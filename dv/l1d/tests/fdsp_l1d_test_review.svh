@@ -31,8 +31,8 @@ task automatic test_review_22();
   expect_grant(PORT_B, t, 1'b1, sram_addr(11));
   expect_grant(PORT_B, t + 1, 1'b1, sram_addr(3));
   directed_check(next_rvalid(PORT_A, t, t + 10) == t + 3,
-        $sformatf("A's load of 0x018 granted in cycle %0d returned in cycle %0d, expected %0d after one lost edge",
-                  t, next_rvalid(PORT_A, t, t + 10), t + 3));
+                 $sformatf("A's load of 0x018 granted in cycle %0d returned in cycle %0d, expected %0d after one lost edge",
+                           t, next_rvalid(PORT_A, t, t + 10), t + 3));
 
   // Read back what every store left
   load(PORT_A, sram_addr(3));
@@ -88,8 +88,8 @@ task automatic both_miss_case(string label, logic [31:0] first_a, logic [31:0] f
   // Stall from the cycle after the first miss's M1, once per blocking operation
   stall_windows(t, last, starts, ends);
   directed_check(starts.size() == operations,
-        $sformatf("%s: %0d stall windows, expected %0d blocking operations", label, starts.size(),
-                  operations));
+                 $sformatf("%s: %0d stall windows, expected %0d blocking operations", label, starts.size(),
+                           operations));
   if (starts.size() == 0) return;
   directed_check(starts[0] == t + 2, $sformatf("%s: l1d_stall rose in cycle %0d, expected %0d", label,
                                       starts[0], t + 2));
@@ -99,8 +99,8 @@ task automatic both_miss_case(string label, logic [31:0] first_a, logic [31:0] f
   // The first miss returns by the cycle in which the stall falls
   returned = next_rvalid(PORT_A, t, last);
   directed_check(returned > 0 && returned <= ends[0] + 1,
-        $sformatf("%s: A's missed load returned in cycle %0d, stall fell in %0d", label, returned,
-                  ends[0] + 1));
+                 $sformatf("%s: A's missed load returned in cycle %0d, stall fell in %0d", label, returned,
+                           ends[0] + 1));
 
   // Grants stay low until the last held load has passed C0
   rise = grants_high(t + 2, last);
@@ -119,8 +119,8 @@ task automatic both_miss_case(string label, logic [31:0] first_a, logic [31:0] f
     directed_check(port_trace_at(at).gnt === 2'b00, $sformatf("%s: grants %b in cycle %0d before the replay ended",
                                                label, port_trace_at(at).gnt, at));
   directed_check(rise == latest - 1,
-        $sformatf("%s: grants rose in cycle %0d, the last held load returned in %0d, expected the rise one cycle before",
-                  label, rise, latest));
+                 $sformatf("%s: grants rose in cycle %0d, the last held load returned in %0d, expected the rise one cycle before",
+                           label, rise, latest));
 endtask
 
 task automatic test_review_23();
@@ -180,15 +180,15 @@ task automatic test_review_24();
   drain();
   target = external_addr(CACHED_REGION, 0, 5, 2);
 
-  // Hold the write buffer full
-  $display("[%s] four posted stores with the shared memory accepting nothing", test_name);
+  // Hold the write buffer full: four entries and the request register
+  $display("[%s] five posted stores with the shared memory accepting nothing", test_name);
   set_memory(0, 4, 1);
-  for (int index = 0; index < WBUF_ENTRIES; index++)
+  for (int index = 0; index <= WBUF_ENTRIES; index++)
     store(index % 2, external_addr(UNCACHED_REGION, 0, index, index), rng.next64());
   wait_ports();
   idle(4);
   directed_check(stall_count(this_cycle() - 12, this_cycle() - 1) == 0,
-        "l1d_stall rose while four stores were posted into an empty write buffer");
+                 "l1d_stall rose while five stores were posted into an empty write buffer");
 
   // A loads bank 2 and B loads X in t, then A stores N to X in t+1
   @(negedge clk);
@@ -210,10 +210,10 @@ task automatic test_review_24();
   expect_grant(PORT_B, t, 1'b0, target);
   expect_grant(PORT_A, t + 1, 1'b1, target);
   directed_check(port_trace_at(t + 1).gnt[PORT_B] === 1'b0,
-        $sformatf("B's grant is %b in cycle %0d with its load held", port_trace_at(t + 1).gnt[PORT_B], t + 1));
+                 $sformatf("B's grant is %b in cycle %0d with its load held", port_trace_at(t + 1).gnt[PORT_B], t + 1));
   directed_check(first_stall(t, last, 1'b1) == t + 3,
-        $sformatf("l1d_stall rose in cycle %0d, expected %0d after B's load reached M1 in %0d",
-                  first_stall(t, last, 1'b1), t + 3, t + 2));
+                 $sformatf("l1d_stall rose in cycle %0d, expected %0d after B's load reached M1 in %0d",
+                           first_stall(t, last, 1'b1), t + 3, t + 2));
   load(PORT_B, target);
   drain();
 
@@ -222,7 +222,7 @@ task automatic test_review_24();
   target = external_addr(CACHED_REGION, 1, 7, 2);
   $display("[%s] the same with %h a cacheable line that is not cached", test_name, target);
   set_memory(0, 4, 1);
-  for (int index = 0; index < WBUF_ENTRIES; index++)
+  for (int index = 0; index <= WBUF_ENTRIES; index++)
     store(index % 2, external_addr(UNCACHED_REGION, 0, index, index), rng.next64());
   wait_ports();
   idle(4);
@@ -327,7 +327,7 @@ task automatic dirty_victim_store(string label, int tag_base, int line_index, bi
   set = line_set(victim);
   way = line_way(victim);
   directed_check(way >= 0 && model.dirty[way][set] && int'(model.lru[set]) == way,
-        $sformatf("%s: set-up failed, the victim line is not the dirty LRU way", label));
+                 $sformatf("%s: set-up failed, the victim line is not the dirty LRU way", label));
 
   // Miss on A, then B's store to the victim
   set_memory(15, 10, 3);
@@ -392,8 +392,8 @@ task automatic test_review_27();
   expect_grant(PORT_B, t, 1'b1, sram_addr(11));
   expect_grant(PORT_A, t + 1, 1'b0, sram_addr(11));
   directed_check(next_rvalid(PORT_A, t, t + 12) == t + 5,
-        $sformatf("A's load returned in cycle %0d, expected %0d after two lost edges",
-                  next_rvalid(PORT_A, t, t + 12), t + 5));
+                 $sformatf("A's load returned in cycle %0d, expected %0d after two lost edges",
+                           next_rvalid(PORT_A, t, t + 12), t + 5));
 
   // A load miss, then B's store to the same doubleword held behind it
   cache_on(SIZE_4K);
@@ -451,8 +451,8 @@ task automatic claim_stream(string label, int count, int pattern);
   timing_stop();
   timing_figures(label);
   directed_check(timing_load_delay == timing_load_losses,
-        $sformatf("%s: loads returned %0d cycles late in all for %0d bank conflicts", label,
-                  timing_load_delay, timing_load_losses));
+                 $sformatf("%s: loads returned %0d cycles late in all for %0d bank conflicts", label,
+                           timing_load_delay, timing_load_losses));
   directed_check(timing_losses > 0, $sformatf("%s: the stream met no bank conflict", label));
 endtask
 

@@ -38,14 +38,14 @@ task automatic target_stream(string label, int count, int cached_percent);
     print_figure({label, ", port ", port_name(port), " accesses per cycle"},
                  $sformatf("%0d in %0d cycles", cycles.size(), last[port] - first[port] + 1));
     directed_check(last[port] - first[port] + 1 == count,
-          $sformatf("%s: port %s took %0d cycles for %0d accesses", label, port_name(port),
-                    last[port] - first[port] + 1, count));
+                   $sformatf("%s: port %s took %0d cycles for %0d accesses", label, port_name(port),
+                             last[port] - first[port] + 1, count));
   end
   timing_figures(label);
   directed_check(timing_stall == 0, $sformatf("%s: %0d stall cycles", label, timing_stall));
   directed_check(timing_losses == 0, $sformatf("%s: the stream met %0d bank conflicts", label, timing_losses));
   directed_check(timing_fast_loads == timing_loads,
-        $sformatf("%s: %0d of %0d loads returned in two cycles", label, timing_fast_loads, timing_loads));
+                 $sformatf("%s: %0d of %0d loads returned in two cycles", label, timing_fast_loads, timing_loads));
 endtask
 
 task automatic test_targets_stream();
@@ -77,9 +77,9 @@ task automatic test_targets_conflict();
   timing_figures("isolated conflicts");
   directed_check(timing_losses == 16, $sformatf("isolated conflicts: %0d conflicts, expected 16", timing_losses));
   directed_check(timing_load_delay == 16,
-        $sformatf("isolated conflicts: loads returned %0d cycles late in all, expected 16", timing_load_delay));
+                 $sformatf("isolated conflicts: loads returned %0d cycles late in all, expected 16", timing_load_delay));
   directed_check(timing_grant_low[PORT_A] == 0,
-        $sformatf("isolated conflicts: the older port's grant was low in %0d cycles", timing_grant_low[PORT_A]));
+                 $sformatf("isolated conflicts: the older port's grant was low in %0d cycles", timing_grant_low[PORT_A]));
 
   // Both ports walk the banks in step, so they meet once and then run one cycle apart
   timing_start("banks walked in step");
@@ -91,10 +91,10 @@ task automatic test_targets_conflict();
   timing_figures("banks walked in step");
   directed_check(timing_losses == 1, $sformatf("banks walked in step: %0d conflicts, expected 1", timing_losses));
   directed_check(timing_load_delay == 1,
-        $sformatf("banks walked in step: loads returned %0d cycles late in all, expected 1", timing_load_delay));
+                 $sformatf("banks walked in step: loads returned %0d cycles late in all, expected 1", timing_load_delay));
   directed_check(timing_grant_low[PORT_A] == 0 && timing_grant_low[PORT_B] == 1,
-        $sformatf("banks walked in step: grants low in %0d cycles on A and %0d on B, expected 0 and 1",
-                  timing_grant_low[PORT_A], timing_grant_low[PORT_B]));
+                 $sformatf("banks walked in step: grants low in %0d cycles on A and %0d on B, expected 0 and 1",
+                           timing_grant_low[PORT_A], timing_grant_low[PORT_B]));
 endtask
 
 // Miss, dirty-victim miss and uncached load against the shared memory's own latency
@@ -125,8 +125,8 @@ task automatic penalty_case(string label, logic [31:0] byte_addr, sm_kind_e kind
         break;
       end
   directed_check(accepted.size() == 1 && ends.size() >= 1 && first_beat > 0 && returned > 0 && rise > 0,
-        $sformatf("%s: %0d read requests, %0d responses, load returned in cycle %0d, grants back in cycle %0d",
-                  label, accepted.size(), ends.size(), returned, rise));
+                 $sformatf("%s: %0d read requests, %0d responses, load returned in cycle %0d, grants back in cycle %0d",
+                           label, accepted.size(), ends.size(), returned, rise));
   if (accepted.size() != 1 || ends.size() < 1 || first_beat <= 0 || returned <= 0 || rise <= 0) return;
 
   // The load's doubleword comes in the first response beat of a fill and of a read doubleword
