@@ -25,6 +25,9 @@ SIMULATORS := sim verilator
 SOURCES := $(shell find rtl dv -type f \( -name '*.sv' -o -name '*.svh' -o -name '*.f' -o -name '*.vlt' \))
 
 VERILATOR_BUILD_FLAGS := --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique -j $(JOBS)
+# The controller testbench inlines every test into one coroutine of about 300,000 lines of C++,
+# which takes over half an hour to compile with optimization and two minutes without
+VERILATOR_TOP_FLAGS_fdsp_l1d_tb := -CFLAGS -O0
 VERILATOR_ERROR_RE := ^(\[[0-9]+\] )?%(Error|Fatal)
 PASS_RE := ^PASS
 
@@ -197,15 +200,15 @@ define verilator_build
 $(BUILD)/verilator/$(1)/status: $(SOURCES)
 	@mkdir -p $$(@D)
 	@echo "[verilator] building $(TOP_$(2)) from $(FILES_$(2))"
-	@if verilator $(VERILATOR_BUILD_FLAGS) --top-module $(TOP_$(2)) \
+	@if verilator $(VERILATOR_BUILD_FLAGS) $(VERILATOR_TOP_FLAGS_$(TOP_$(2))) --top-module $(TOP_$(2)) \
 	  $(addprefix -F ,$(call test_files,$(2),$(CURDIR))) -Mdir $$(@D)/obj > $$(@D)/build.log 2>&1; \
 	then echo ok > $$@; else echo failed > $$@; echo "[verilator] build failed, see $$(@D)/build.log"; fi
 endef
 VERILATOR_KEYS := $(sort $(foreach test,$(TESTS),$(if $(call test_unset,$(test)),,$(call vl_key,$(test)))))
 $(foreach key,$(VERILATOR_KEYS),$(eval $(call verilator_build,$(key),$(call vl_first_test,$(key)))))
 
-# Start the slowest builds first: the cluster testbench, then the fetch unit
-VERILATOR_SLOW_TOPS := fdsp_tb_top fdsp_fe_tb
+# Start the slowest builds first: the cluster and controller testbenches, then the fetch unit
+VERILATOR_SLOW_TOPS := fdsp_tb_top fdsp_l1d_tb fdsp_fe_tb
 vl_keys_of = $(filter $(1)+%,$(VERILATOR_KEYS))
 VERILATOR_ORDER := $(foreach top,$(VERILATOR_SLOW_TOPS),$(call vl_keys_of,$(top))) \
   $(filter-out $(foreach top,$(VERILATOR_SLOW_TOPS),$(call vl_keys_of,$(top))),$(VERILATOR_KEYS))

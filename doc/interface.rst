@@ -1698,11 +1698,16 @@ holds:
   register access, records a fault, or is external like the older one
 * the older access in the same M1 writes a register, or it and the
   younger one both access a register or record a fault
+* an older register store waits in a held entry, whatever the younger
+  access is
+* an older store in the same M1 loses its write edge, and the younger one
+  is external like the older one, since the store then waits in a held
+  entry from the next cycle
 
 Effects of two accesses in one M1 (line state updates, posts, faults)
 are applied oldest first. Accesses of the SRAM part that record no fault
-are never cancelled for this, so a bank conflict between them still delays
-only the younger access.
+are cancelled for this only behind a register write, so a bank conflict
+between them still delays only the younger access.
 
 The design targets for throughput are these:
 
