@@ -12,7 +12,8 @@ import tempfile
 
 HEADER = ["id", "file", "line", "operator", "old", "new", "test", "next"]
 NOTICE = "# Deliberate test bugs. Each row is applied to a copy of rtl/ and never to the design itself."
-CONTROL_UNITS = {"fdsp_fetch", "fdsp_expand", "fdsp_dispatch", "fdsp_pipe_ctrl", "fdsp_lsq", "fdsp_decode"}
+CONTROL_UNITS = {"fdsp_fetch", "fdsp_expand", "fdsp_dispatch", "fdsp_pipe_ctrl", "fdsp_lsq", "fdsp_decode",
+                 "fdsp_l1d_port", "fdsp_l1d_bank_arb", "fdsp_l1d_miss", "fdsp_l1d_maint", "fdsp_l1d_wqueue"}
 # The package is drawn from only by function (fdsp_pkg:decode_ls), and its decode functions are control
 CONTROL_FILES = CONTROL_UNITS | {"fdsp_pkg"}
 MAX_WAIVERS = 2
