@@ -208,39 +208,39 @@ offsets 0x018, 0x058 and 0x098, used in the cases below, all lie in bank 3.
      - Bank users ranked by kind, with M1 store writes first, then waiting accesses, then new ones. B stores to 0x098 in cycle *t*-1. In *t*, A loads 0x018 and loses bank 3 to that store, and B stores to 0x058. In *t*\ +1 the store from *t* outranks the waiting load, and B stores N to 0x018. That store outranks the load at the next edge too, so the load granted in *t* returns N from an access granted in *t*\ +1
      - serious
      - Every access carries its grant order, and the oldest claimant of a bank wins. A store claims the edge at the end of its M1 and yields it to any older access, keeping its data until it writes
-     - not yet covered
+     - ``l1d_review_22`` (this sequence), random same-bank mixes ``l1d_sram_random_s1`` and ``_s2``, and the protocol models' kind-ranked variant (``make model-fault FAULT=KIND_RANKED``)
    * - 23
      - Both ports miss in one M1 on a cached loop that crosses into a new line, and both ports were granted again in the next cycle. A's miss runs, and B has a missed load and a cancelled access for one replay register, so one is lost and the cluster waits forever in E5
      - serious
      - Each port has two held entries. Blocking operations run one at a time in grant order, every younger access is cancelled and held, and the held accesses run again in grant order before the grants rise
-     - not yet covered
+     - ``l1d_review_23``, ``l1d_corner_both_miss``, ``l1d_protocol_two_held``, and the protocol models' single-entry variant
    * - 24
      - The write buffer is full. In *t*, A loads from bank 2 of the RAM window and B loads the uncached address X, losing bank 2. In *t*\ +1, A stores N to X. Both block in the same M1, and with port A first the store is posted ahead of B's read, so B returns N although it was granted earlier
      - serious
      - Blocking operations met in one M1 run in grant order. Port A goes first only within a pair granted in the same cycle
-     - not yet covered
+     - ``l1d_review_24`` (this sequence with the write buffer held full)
    * - 25
      - Region 0x80 is cacheable and line 0x8000_0000 is valid. Software writes the line back, clears the attribute bit and stores N there. Either the store is posted and the stale line hits once the bit is set again, or the store hits the line and an uncached load or another core never sees N
      - serious
      - Uncacheable accesses ignore the tags. Software must run a block writeback-invalidate over a region before it clears the region's bit, and the specification says so
-     - not yet covered
+     - ``l1d_review_25`` and ``l1d_corner_attr_clear``
    * - 26
      - A miss evicts dirty line V, and the victim write is queued behind the fill request. The stall ends with the last fill beat, and a store that misses on V is posted and leaves ahead of the victim write, which then overwrites it with stale data
      - serious
      - Writes leave in the order they were created, from one queue of write-buffer entries and victim lines. A victim is older than every store posted after its miss
-     - not yet covered
+     - ``l1d_review_26``, ``l1d_corner_dirty_victim``, and the protocol models' variant with the victim outside the queue
    * - 27
      - The planned proof property, exactly once and in grant order per port, holds for every failing case above, because they break the order across the ports
      - minor
      - The property is grant order of memory effects across both ports, with only a same-cycle A and B pair free
-     - not yet covered
+     - The bank scheduling checker's grant-order assertions in every controller test, and ``l1d_review_27``. The formal proof of the property is not yet written
    * - 28
      - The throughput target of no stall while the ports use different banks ignores that a store claims its bank one edge after its grant and that an external load claims banks *k* and *k* XOR 4, so cached loads of doubleword *k* on A and *k*\ +4 on B conflict in every cycle
      - minor
      - The target states the claim rule it holds under
-     - not yet covered
+     - ``l1d_targets_stream`` (no stall under the claim rule), ``l1d_targets_conflict`` (one cycle per conflict) and ``l1d_review_28``
    * - 29
      - The plan gives no input delay for the ``dX_*`` requests. Taken as the complement of the cluster's 30% output delay, it leaves C0 about 0.7 ns instead of 1.7 ns
      - minor
      - The controller's constraints give those inputs 30% of the period, and the cluster's constraints give its data-port outputs a matching 70% output delay, which they meet because they come from flops. Grants and ``l1d_stall`` get 75% and the load data 70%
-     - not yet covered
+     - ``l1d_review_29`` checks that grants and stall ignore the inputs of their cycle. Synthesis and layout of the controller with these constraints are not yet run
