@@ -241,7 +241,8 @@ test: $(foreach key,$(VERILATOR_ORDER),$(BUILD)/verilator/$(key)/status) \
 # Mutants, each applied to its own copy of rtl/ and dv/ and run in the simulator
 # Rows whose test is not yet in the test list are reported as pending and not run.
 # A row whose test is equiv_UNIT is proven equivalent by dv/mutants/equiv_UNIT.eqy instead, on the
-# top fdsp_UNIT_equiv of dv/mutants/fdsp_UNIT_equiv.sv.
+# top fdsp_UNIT_equiv of dv/mutants/fdsp_UNIT_equiv.sv, read with the controller's file list where
+# UNIT begins with l1d_ and with the cluster's otherwise.
 MUTANT_ROWS := $(shell [ -f $(MUTANT_TABLE) ] && awk -F'\t' '!/^#/ && $$1 != "id" {print $$1 ":" $$7}' $(MUTANT_TABLE))
 MUTANT_IDS := $(foreach row,$(MUTANT_ROWS),$(if $(filter $(lastword $(subst :, ,$(row))),$(TESTS)),$(firstword $(subst :, ,$(row)))))
 MUTANT_PROOFS := $(foreach row,$(MUTANT_ROWS),$(if $(filter equiv_%,$(lastword $(subst :, ,$(row)))),$(firstword $(subst :, ,$(row)))))
@@ -271,10 +272,11 @@ $(BUILD)/mutants/%/result: $(BUILD)/test/$$(call mutant_test,$$*)/sim.result FOR
 $(foreach id,$(MUTANT_PROOFS),$(BUILD)/mutants/$(id)/result): $(BUILD)/mutants/%/result: FORCE
 	@rm -rf $(@D) && mkdir -p $(@D) && cp -r rtl dv $(@D)/
 	@unit=$(patsubst equiv_%,%,$(MUTANT_TEST)); top=fdsp_$${unit}_equiv; wrapper=dv/mutants/$$top.sv; \
+	list=rtl/fdsp_cluster.f; case $$unit in l1d_*) list=rtl/fdsp_l1d.f;; esac; \
 	if ! python3 dv/mutants/mutate.py apply $(MUTANT_TABLE) $* $(@D) > $(@D)/apply.log 2>&1; then \
 	  echo "line gone: $$(tail -n 1 $(@D)/apply.log)"; \
-	elif ! $(call EQUIV_REF,$$top,-F rtl/fdsp_cluster.f $$wrapper,$(@D)/gold.v) > $(@D)/gold.log 2>&1 || \
-	  ! (cd $(@D) && $(call EQUIV_REF,$$top,-F rtl/fdsp_cluster.f $$wrapper,gate.v)) > $(@D)/gate.log 2>&1; then \
+	elif ! $(call EQUIV_REF,$$top,-F $$list $$wrapper,$(@D)/gold.v) > $(@D)/gold.log 2>&1 || \
+	  ! (cd $(@D) && $(call EQUIV_REF,$$top,-F $$list $$wrapper,gate.v)) > $(@D)/gate.log 2>&1; then \
 	  echo "no build"; \
 	elif cmp -s $(@D)/gold.v $(@D)/gate.v; then \
 	  echo "equivalent, the elaborated netlists are identical"; \
