@@ -1689,21 +1689,29 @@ The banks alone do not order what accesses share beyond their bytes: the
 cache's line state, the write queue, the registers and the fault record.
 The controller therefore keeps every such effect in grant order as well.
 An access in M1 is cancelled, held and run again from C0 when one of these
-holds:
+holds. An access counts as waiting in a held entry from the edge at which it
+is held until the edge at which it passes C0 again, or for a store, until
+the edge at which it takes effect.
 
-* an older access of either port waits in a held entry (to run C0 again,
-  or a store waiting for its edge), and either the access in M1 is a
-  register access or records a fault, or both accesses are external
+* an older access of its own port waits in a held entry, whatever the two
+  accesses are, so that each port returns its load data in grant order
+* an older access of either port waits in a held entry, and either the
+  access in M1 is a register access or records a fault, or both accesses
+  are external
 * an older access in the same M1 is cancelled, and the younger one is a
   register access, records a fault, or is external like the older one
-* the older access in the same M1 writes a register, or it and the
-  younger one both access a register or record a fault
+* the older access in the same M1 writes a register, or each of the two
+  accesses is a register access or records a fault (a register read
+  behind an older fault included)
 * an older register store waits in a held entry, whatever the younger
   access is
 * an older store in the same M1 loses its write edge, and the younger one
   is external like the older one, since the store then waits in a held
   entry from the next cycle
 
+A store that is cancelled in M1 still claims its banks at the edge that
+ends its M1, so no younger access can take them there, and it then runs
+again from C0 under the rule for held stores (see Blocking operations).
 Effects of two accesses in one M1 (line state updates, posts, faults)
 are applied oldest first. Accesses of the SRAM part that record no fault
 are cancelled for this only behind a register write, so a bank conflict
@@ -1715,6 +1723,13 @@ The design targets for throughput are these:
   cache hits return in M2 without a stall, as long as no two claims meet on
   one bank at one edge.
 * A bank conflict delays only the younger access, by one cycle.
+
+The cancellations above delay accesses beyond these targets in three cases:
+an access in M1 beside an older register write or fault, a younger access
+of the same port behind a held one, and external accesses of either port
+behind an older external access that lost a bank. The second target
+therefore holds for the SRAM part, while a conflict between two external
+accesses can also delay the next external accesses of both ports.
 
 Controller data ports
 ---------------------
@@ -1735,8 +1750,9 @@ these:
 A load granted in cycle *t* returns its doubleword with ``dX_rvalid`` in
 cycle *t*\ +2 when it reads the SRAM part, hits the cache, reads the
 register window, is denied by protection or lies above the SRAM part. Every
-edge at which the load loses its bank delays it by one cycle, and a
-blocking operation delays it as described below. Each port returns its load
+edge at which the load loses its bank delays it by one cycle, a
+cancellation in M1 (see Pipeline and bank order) delays it by at least two,
+and a blocking operation delays it as described below. Each port returns its load
 data in the order of the grants. A store has no response.
 
 The controller's timing constraints give the ``dX_*`` request inputs an
@@ -1756,6 +1772,12 @@ when protection allows them:
   any external load while the cache size is 0
 * a store that must be posted and finds the write buffer full
 * a store to SIZE or MAINT_CMD with byte 0 of that register enabled
+
+A store that must be posted finds the write buffer full at the edge at
+which it wins its banks, which is the end of its M1 or, for a store that
+yielded, a later edge. In the latter case cycle *c* below is the cycle
+that this edge ends, and the accesses younger than the store that are in
+M1 or C0 then are cancelled like those behind an operation found in M1.
 
 When M1 finds a blocking operation in cycle *c*, ``l1d_stall`` is high and
 both grants are low from cycle *c*\ +1. Every access younger than the
@@ -1794,7 +1816,8 @@ Held accesses follow a few further rules, each of which the protocol models
      - Completes when
    * - Load miss
      - The last fill beat is written, the tag is written into both copies,
-       and the line is valid, clean and most recently used
+       and the line is valid, clean and most recently used. After a failed
+       beat, the last beat has been accepted and the line is left invalid
    * - Uncached load
      - Its read doubleword response has been accepted
    * - Store with the write buffer full
@@ -2297,9 +2320,16 @@ Where requests meet in the controller
      - The write takes effect for every access granted after it, port B's
        access of the same grant cycle included, and for none granted
        before it
-   * - A read of FAULT_ADDR or FAULT_INFO and a fault of an older access
+   * - A read of FAULT_ADDR or FAULT_INFO and a fault of cause 1 to 6 of
+       an older access
      - The read returns the record with the fault, because the read runs
-       again after the older access has recorded it
+       again after the older access has recorded it, or, for causes 5 and
+       6, waits behind the blocking load
+   * - A read of FAULT_ADDR or FAULT_INFO and a write error (cause 7)
+     - No order. The error is recorded when the write's response arrives,
+       which can be long after younger accesses. A maintenance command
+       waits for every queued write's response, so a read after it sees
+       every earlier write error
    * - Faults recorded at one edge
      - Taken in the order bus error, port A, port B. The first fills the
        record if it is empty, and the rest set the overflow bit
@@ -2330,7 +2360,10 @@ buffer and the record of outstanding requests. It sets SIZE to 0, every
 attribute bit to 0, every protection region to disabled with its bounds at
 0, MPU_DEFAULT to read and write allowed, MAINT_ADDR and MAINT_COUNT to 0,
 and the fault record to empty. The data and tag RAMs keep their contents.
-Posted stores still in the write buffer are lost. Requests outstanding on
+Posted stores still in the write buffer are lost. Reset also drops every
+access in flight: no ``dX_rvalid`` follows the reset for a load granted
+before it, and a store granted before the reset that had not yet taken
+effect may or may not have written its bank. Requests outstanding on
 the shared-memory port at reset are abandoned, and the shared-memory side
 must drop them and their responses, because the controller's count of
 outstanding requests restarts at zero.
