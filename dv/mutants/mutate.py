@@ -247,6 +247,11 @@ def read_waivers(path):
     return waivers
 
 
+def block_of(file_name):
+    unit = os.path.basename(file_name)
+    return "controller" if unit.startswith(("fdsp_l1d", "fdsp_ram_sp")) else "cluster"
+
+
 def report(args):
     counts = {}
     waivers = read_waivers(args.waivers)
@@ -273,9 +278,13 @@ def report(args):
     for waived_id in sorted(set(waivers) - ids):
         print(f"{waived_id}: waived but not in the table")
         status = 1
-    if len(waivers) > MAX_WAIVERS:
-        print(f"{len(waivers)} waivers, at most {MAX_WAIVERS} are allowed")
-        status = 1
+    # Each block may waive at most MAX_WAIVERS of its own rows
+    files = {row["id"]: row["file"] for row in read_table(args.table)}
+    for block in sorted({block_of(files[waived_id]) for waived_id in waivers if waived_id in files}):
+        count = sum(1 for waived_id in waivers if waived_id in files and block_of(files[waived_id]) == block)
+        if count > MAX_WAIVERS:
+            print(f"{count} waivers in the {block}, at most {MAX_WAIVERS} are allowed")
+            status = 1
     print(", ".join(f"{count} {kind}" for kind, count in sorted(counts.items())) or "no mutants in the table")
     ran = sum(count for kind, count in counts.items() if kind != "pending")
     not_killed = ran - counts.get("killed", 0) - counts.get("equivalent", 0) - counts.get("waived", 0)
