@@ -1,0 +1,3 @@
++define+FDSP_RAM_MACROS
+-F ../macros/macros.f
+-F fdsp_l1d_tb.f
