@@ -1712,6 +1712,12 @@ the edge at which it takes effect.
 A store that is cancelled in M1 still claims its banks at the edge that
 ends its M1, so no younger access can take them there, and it then runs
 again from C0 under the rule for held stores (see Blocking operations).
+More generally, every access in a held entry keeps claiming its banks at
+every edge until it takes effect, a load until it passes C0 and a store
+until it writes or is posted. Such a standing claim uses no bank where the
+access does not run at that edge, but no younger access can win the bank
+there, so a held store cannot be overtaken at its bank while it runs C0
+and M1 again.
 Effects of two accesses in one M1 (line state updates, posts, faults)
 are applied oldest first. Accesses of the SRAM part that record no fault
 are cancelled for this only behind a register write, so a bank conflict
