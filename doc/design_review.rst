@@ -244,3 +244,71 @@ offsets 0x018, 0x058 and 0x098, used in the cases below, all lie in bank 3.
      - minor
      - The controller's constraints give those inputs 30% of the period, and the cluster's constraints give its data-port outputs a matching 70% output delay, which they meet because they come from flops. Grants and ``l1d_stall`` get 75% and the load data 70%
      - ``l1d_review_29`` checks that grants and stall ignore the inputs of their cycle. Synthesis and layout of the controller with these constraints are not yet run
+
+Review of the controller's revised ordering rules
+=================================================
+
+While the controller was built, its ordering rules grew: line state, the write queue, the
+registers and the fault record are kept in grant order by cancelling younger accesses in M1. Those
+rules were reviewed in the same way, against the requirements and the controller's chapter of the
+specification alone. RAM window offsets 0x000, 0x008 and 0x018 lie in banks 0, 1 and 3.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 30
+     - In *t*, A writes MPU_DEFAULT and B loads 0x000. In *t*\ +1, B loads 0x008. The register write cancels B's first load in M1, and no listed rule cancels the second, so B returns the two doublewords in the wrong order
+     - serious
+     - An access in M1 is cancelled whenever an older access of its own port waits in a held entry, so each port returns its loads in grant order
+     - ``l1d_review2_port_order``
+   * - 31
+     - In *t*, A writes MPU_DEFAULT and B stores N to 0x018. In *t*\ +1, A stores M to 0x018. B's store is cancelled in M1 and claims bank 3 only at the end of its next M1, so A's younger store writes first and N overwrites M
+     - serious
+     - A store cancelled in M1 still claims its banks at that edge, and every access in a held entry keeps claiming its banks at every edge until it takes effect
+     - ``l1d_review2_cancelled_store``
+   * - 32
+     - Two external store hits to doubleword 3 of two lines, granted in one cycle, meet on banks 3 and 7. Port B's store waits, and the next external hits of both ports, which meet on no bank, are cancelled behind it and return two cycles late
+     - serious
+     - None in the design. The cancellation keeps line state and the write queue in grant order, and narrowing it to one set would let writes of different lines leave out of grant order. The specification states that the conflict target holds for the SRAM part, and the external figure is listed among the known issues
+     - ``l1d_review2_conflict_external`` measures the delays
+   * - 33
+     - The rule for two accesses of one M1 could be read so that a FAULT_INFO read beside an older faulting access is not cancelled and returns the record without the fault
+     - minor
+     - The rule now names a register read behind an older fault
+     - ``l1d_review2_fault_read``
+   * - 34
+     - The text did not say whether an access running C0 again counts as waiting in a held entry, which decides whether a permission write of the other port may pass it
+     - minor
+     - An access counts as waiting from the edge at which it is held until it passes C0 again, or for a store until it takes effect
+     - ``l1d_review2_held_register``
+   * - 35
+     - The latency paragraph and the first throughput target left out the delays that the cancellations add
+     - minor
+     - Both now name them
+     - Text only
+   * - 36
+     - The table promised that a fault-record read returns every older fault, which cannot hold for a write error that is recorded when its response arrives
+     - minor
+     - The row is limited to causes 1 to 6, and a second row states that write errors have no order against later accesses except behind a maintenance command
+     - Not covered by a test
+   * - 37
+     - By the completion table, a failed fill never completes, because the line is left invalid
+     - minor
+     - A failed fill completes when its last beat has been accepted
+     - ``l1d_corner_errors``, ``l1d_errors_random_s1`` and ``_s2``
+   * - 38
+     - A store that finds the write buffer full is found at the edge it wins, which can be after its M1, so "when M1 finds a blocking operation in cycle *c*" gave no cycle
+     - minor
+     - The specification defines the cycle for a store that yielded and what is cancelled then
+     - ``l1d_review2_wbuf_yield``
+   * - 39
+     - The reset section did not say what happens to a load in flight or a store waiting for its edge
+     - minor
+     - No load data follows a reset for a load granted before it, and a store that had not taken effect may or may not have written
+     - ``l1d_review2_reset_inflight``
