@@ -77,6 +77,7 @@ module fdsp_l1d_bank_arb
   logic [CLAIMANTS-1:0][CLAIMANTS-1:0] older_than;
   logic [CLAIMANTS-1:0][BANKS-1:0] win;
   logic [CLAIMANTS-1:0] won_all;
+  logic [CLAIMANTS-1:0] standing;
 
   // Held entries of both ports, port A's first
   logic [2*SLOTS-1:0] held_replay;
@@ -91,6 +92,7 @@ module fdsp_l1d_bank_arb
   logic [PORTS-1:0][AGE_BITS-1:0] replay_age;
   logic [PORTS-1:0] replay_store;
   logic [PORTS-1:0] replay;
+  logic [PORTS-1:0][SLOTS-1:0] replay_load;
 
   // M1 order
   logic [PORTS-1:0] m1_valid;
@@ -168,10 +170,18 @@ module fdsp_l1d_bank_arb
     write_bank[C0_B] = '0;
     write_bank[M1_A] = sched_a.m1_write_bank;
     write_bank[M1_B] = sched_b.m1_write_bank;
+    standing[C0_A] = 1'b0;
+    standing[C0_B] = 1'b0;
+    standing[M1_A] = 1'b0;
+    standing[M1_B] = 1'b0;
 
+    // Held entries keep claiming until they take effect. A held load being replayed claims from
+    // C0 under the same age, so its entry drops its own claim in that cycle.
     for (int j = 0; j < SLOTS; j++) begin
-      valid[SLOT_A+j] = sched_a.slot_valid[j] && sched_a.slot_write[j];
-      valid[SLOT_B+j] = sched_b.slot_valid[j] && sched_b.slot_write[j];
+      valid[SLOT_A+j] = sched_a.slot_valid[j] && !replay_load[PORT_A][j];
+      valid[SLOT_B+j] = sched_b.slot_valid[j] && !replay_load[PORT_B][j];
+      standing[SLOT_A+j] = !sched_a.slot_write[j];
+      standing[SLOT_B+j] = !sched_b.slot_write[j];
       claim[SLOT_A+j] = valid[SLOT_A+j] ? sched_a.slot_claim[j] : '0;
       claim[SLOT_B+j] = valid[SLOT_B+j] ? sched_b.slot_claim[j] : '0;
       age[SLOT_A+j] = sched_a.slot_age[j];
@@ -246,6 +256,16 @@ module fdsp_l1d_bank_arb
       replay[p] = replay_ready[p] && op_state == OP_IDLE &&
           !(replay_ready[1-p] && replay_store[1-p] &&
             older_cycle(replay_age[1-p], replay_age[p]));
+    end
+  end
+
+  // Mark held loads replaying from C0
+  always_comb begin
+    for (int j = 0; j < SLOTS; j++) begin
+      replay_load[PORT_A][j] = replay[PORT_A] && replay_slot[PORT_A] == j[0] &&
+          !sched_a.slot_we[j];
+      replay_load[PORT_B][j] = replay[PORT_B] && replay_slot[PORT_B] == j[0] &&
+          !sched_b.slot_we[j];
     end
   end
 
@@ -331,8 +351,9 @@ module fdsp_l1d_bank_arb
 
   always_comb begin
     for (int j = 0; j < SLOTS; j++) begin
-      slot_post_want[PORT_A][j] = valid[SLOT_A+j] && sched_a.slot_post[j] && won_all[SLOT_A+j];
-      slot_post_want[PORT_B][j] = valid[SLOT_B+j] && sched_b.slot_post[j] && won_all[SLOT_B+j];
+      slot_post_want[PORT_A][j] = held_write[j] && sched_a.slot_post[j] && won_all[SLOT_A+j];
+      slot_post_want[PORT_B][j] = held_write[SLOTS+j] && sched_b.slot_post[j] &&
+          won_all[SLOT_B+j];
     end
 
     for (int p = 0; p < PORTS; p++) begin
@@ -466,10 +487,11 @@ module fdsp_l1d_bank_arb
         !m1_cancel[PORT_B] && !m1_blocked[PORT_B] &&
         (!sched_b.m1_post || (channel_go[PORT_B] && channel_m1[PORT_B]));
     for (int j = 0; j < SLOTS; j++) begin
-      store_go[SLOT_A+j] = valid[SLOT_A+j] && won_all[SLOT_A+j] && !slot_cancel[PORT_A][j] &&
+      store_go[SLOT_A+j] = held_write[j] && won_all[SLOT_A+j] && !slot_cancel[PORT_A][j] &&
           (!sched_a.slot_post[j] ||
            (channel_go[PORT_A] && !channel_m1[PORT_A] && channel_slot[PORT_A] == j[0]));
-      store_go[SLOT_B+j] = valid[SLOT_B+j] && won_all[SLOT_B+j] && !slot_cancel[PORT_B][j] &&
+      store_go[SLOT_B+j] = held_write[SLOTS+j] && won_all[SLOT_B+j] &&
+          !slot_cancel[PORT_B][j] &&
           (!sched_b.slot_post[j] ||
            (channel_go[PORT_B] && !channel_m1[PORT_B] && channel_slot[PORT_B] == j[0]));
     end
@@ -505,7 +527,8 @@ module fdsp_l1d_bank_arb
     end
   end
 
-  // Drive every bank from its winner: a load reads, a store writes its own bank
+  // Drive every bank from its winner: a load reads, a store writes its own bank. A standing
+  // claim only keeps younger claimants off the bank and leaves it idle.
   always_comb begin
     for (int b = 0; b < BANKS; b++) begin
       bank.en[b] = 1'b0;
@@ -514,7 +537,7 @@ module fdsp_l1d_bank_arb
       bank.lanes[b] = '0;
       bank.wdata[b] = '0;
       for (int i = 0; i < CLAIMANTS; i++) begin
-        if (win[i][b]) begin
+        if (win[i][b] && !standing[i]) begin
           bank.row[b]   = row[i][b[HALF_BIT]];
           bank.lanes[b] = lanes[i];
           bank.wdata[b] = data[i];
