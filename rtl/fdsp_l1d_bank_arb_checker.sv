@@ -17,6 +17,7 @@ module fdsp_l1d_bank_arb_checker
     input logic [2*SLOTS-1:0] held_replay,
     input logic [2*SLOTS-1:0] held_write,
     input logic [2*SLOTS-1:0][SEQ_BITS:0] held_age,
+    input logic [2*SLOTS-1:0][BANKS-1:0] held_claim,
     input logic [2*SLOTS-1:0] held_ext,
     input logic [2*SLOTS-1:0] held_reg_write,
     input logic [SLOTS-1:0] slot_valid_a,
@@ -53,6 +54,7 @@ module fdsp_l1d_bank_arb_checker
   logic [BANKS-1:0][CLAIMANTS-1:0] users;
   logic [CLAIMANTS-1:0][SEQ_BITS-1:0] distance;
   logic [BANKS-1:0] oldest_wins;
+  logic [BANKS-1:0] held_first;
   logic spans_ok;
   logic window;
 
@@ -108,6 +110,21 @@ module fdsp_l1d_bank_arb_checker
     end
   end
 
+  // Find winners younger than a held access that claims the same bank
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      held_first[b] = 1'b1;
+      for (int s = 0; s < 2 * SLOTS; s++) begin
+        for (int i = 0; i < CLAIMANTS; i++) begin
+          if ((held_replay[s] || held_write[s]) && held_claim[s][b] && win[i][b] &&
+              earlier(grant_seq, held_age[s], age[i])) begin
+            held_first[b] = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
   assign window = start || op_state == OP_RUNNING;
 
   // Find older held and same-M1 accesses of each M1 access
@@ -145,6 +162,9 @@ module fdsp_l1d_bank_arb_checker
 
     oldest_claimant_wins :
     assert property (@(posedge clk) disable iff (!rst_n) oldest_wins[b]);
+
+    held_claim_not_overtaken :
+    assert property (@(posedge clk) disable iff (!rst_n) spans_ok |-> held_first[b]);
   end
 
   ages_within_span :
@@ -260,6 +280,7 @@ bind fdsp_l1d_bank_arb fdsp_l1d_bank_arb_checker #(
     .held_replay(held_replay),
     .held_write(held_write),
     .held_age(held_age),
+    .held_claim({sched_b.slot_claim, sched_a.slot_claim}),
     .held_ext(held_ext),
     .held_reg_write({sched_b.slot_reg & sched_b.slot_we, sched_a.slot_reg & sched_a.slot_we}),
     .slot_valid_a(sched_a.slot_valid),
