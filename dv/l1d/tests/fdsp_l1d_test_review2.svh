@@ -342,9 +342,11 @@ task automatic conflict_case(string label, logic [31:0] stores[2], logic [31:0] 
                    $sformatf("%s: port %s returned %0d doublewords", label, port_name(port), cycles.size()));
     load_index = 0;
     foreach (asked[index]) begin
+      string kind;
       string name;
-      name = $sformatf("%s, port %s %s %h", label, port_name(port), kinds[index] ? "store" : "load",
-                       {addresses[index], 3'b0});
+      if (kinds[index]) kind = "store";
+      else kind = "load";
+      name = $sformatf("%s, port %s %s %h", label, port_name(port), kind, {addresses[index], 3'b0});
       if (kinds[index]) begin
         print_figure({name, ", grant delay"}, $sformatf("%0d", granted[index] - asked[index]));
       end else if (load_index < cycles.size()) begin
