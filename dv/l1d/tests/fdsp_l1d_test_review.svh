@@ -560,6 +560,24 @@ task automatic glitch_inputs();
   glitch_sm_rsp_data = ~glitch_sm_rsp_data;
   glitch_sm_rsp_last = ~glitch_sm_rsp_last;
   glitch_sm_rsp_err = ~glitch_sm_rsp_err;
+
+  // Force the restored values again, because Verilator takes a forced expression once and keeps
+  // a released variable at the value forced last
+  force da_req = glitch_da_req;
+  force db_req = glitch_db_req;
+  force da_we = glitch_da_we;
+  force db_we = glitch_db_we;
+  force da_addr = glitch_da_addr;
+  force db_addr = glitch_db_addr;
+  force da_be = glitch_da_be;
+  force db_be = glitch_db_be;
+  force da_wdata = glitch_da_wdata;
+  force db_wdata = glitch_db_wdata;
+  force sm_req_ready = glitch_sm_req_ready;
+  force sm_rsp_valid = glitch_sm_rsp_valid;
+  force sm_rsp_data = glitch_sm_rsp_data;
+  force sm_rsp_last = glitch_sm_rsp_last;
+  force sm_rsp_err = glitch_sm_rsp_err;
   #0;
   release da_req;
   release db_req;
