@@ -1,4 +1,4 @@
-# Francolin-DSP execute cluster
+# Francolin-DSP execute cluster and L1 data memory controller
 
 `fdsp_cluster` is the execute cluster of an eight-issue VLIW vector DSP core. It fetches 256-bit
 fetch packets, expands compact instructions, and issues one execute packet of up to eight
@@ -33,6 +33,10 @@ every place where requests meet. [doc/design_review.rst](doc/design_review.rst) 
 found in the reviews of the plan and what covers each. Software sees the control registers
 through [sw/fdsp_regs.h](sw/fdsp_regs.h).
 
+The repository also holds `fdsp_l1d`, the L1 data memory controller behind the cluster's two data
+ports. Its RTL, specification, testbench and protocol models are complete and tested, while its
+synthesis, layout, proofs and coverage are not yet done (see L1 data memory controller below).
+
 ## Release 1.0
 
 This is release 1.0 of `fdsp_cluster`. It contains every feature listed below: the RTL in `rtl/`
@@ -41,7 +45,10 @@ model and tests, the formal proofs, the synthesis constraints in `syn/` and the 
 `pnr/`. The figures under Measured results come from `.ci/run` and from `make synth` and
 `make pnr`, all on the RTL of this release. No test of the release failed, and no data corruption
 or hang is known. Two seeds of `random_flow_irq` added since fail on the test's own minimum of
-interrupts and are listed in `dv/known_failures.txt`. The known issues at the end are one
+interrupts and are listed in `dv/known_failures.txt`. Since the release the binary32 rounding
+helpers moved into the package. The elaborated cluster is the same netlist as the release's, as
+compared by hand after elaboration, and `make synth` and `make pnr` were not run again. The
+known issues at the end are one
 synthesis path group that misses the clock before repair, the throughput with random-wait
 program memory, and the limits of the checks.
 
@@ -93,9 +100,9 @@ make lint elab kernels coverage formal mutants test
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the shipped build, with and without the bound checkers |
+| `make lint` | Verilator `-Wall` and slang on the shipped builds of the cluster and the controller, with and without the bound checkers, and the controller with its RAM macros; both register headers compiled as C99 and C++ |
 | `make elab` | Synthesis reads the whole design and must find no latch, loop, undriven or multiply driven net |
-| `make test` | Every unit and cluster test of `dv/tests.mk` in the simulator and in Verilator; ends with `N passed, M failed` |
+| `make test` | Every unit and cluster test of `dv/tests.mk` and every controller test of `dv/l1d/tests*.mk` in the simulator and in Verilator; ends with `N passed, M failed` |
 | `make kernels` | The FIR, matrix-vector and complex binary32 FIR kernels (`make fir`, `make matvec`, `make cfir`), checked against generated results, with their throughput beside the requirement |
 | `make coverage` | Line and branch coverage of `rtl/` over the cluster tests, and the cover points of `dv/tb/fdsp_cover.sv` |
 | `make formal` | SymbiYosys proofs of `formal/`, and the same properties bound into cluster tests in the simulator |
@@ -210,6 +217,99 @@ The random-wait program-memory runs are reported and not held to the requirement
 stated for zero-wait memories. The program-memory model delivers about 0.43 fetch packets per
 cycle there, less than the kernels need.
 
+## L1 data memory controller
+
+`fdsp_l1d` is the L1 data memory behind the cluster's two 64-bit data ports. It holds 32 KB of
+single-port RAM in eight banks, of which 0 to 32 KB is a two-way set-associative write-back cache
+of external memory and the rest an addressable SRAM. Misses, uncached accesses and posted stores
+go to the shared-memory controller over one request and one response channel. Eight protection
+regions check every access, and the controller's registers lie in the address space of the data
+ports. Its chapter of [doc/interface.rst](doc/interface.rst), "L1 data memory controller
+(fdsp_l1d)", specifies its ports, registers, timing and every place where requests meet, and
+[sw/fdsp_l1d_regs.h](sw/fdsp_l1d_regs.h) gives its registers to software.
+
+```
+     data port A        data port B
+          |                  |
+   +------v------+    +------v------+
+   | port A      |    | port B      |   C0 decode, two held entries, M1 hit,
+   | C0  M1  M2  |    | C0  M1  M2  |   protection, registers, load data
+   +--+-------+--+    +--+-------+--+
+      |        \        /        |
+      |     +---v------v---+     |
+      |     | bank         |     |     oldest claimant per bank and edge,
+      |     | scheduling   |     |     cancels, posts, blocking operations
+      |     +---+------+---+     |
+      |         |      |         |
+   +--v---------v-+  +-v---------v--+
+   | data: 8 banks |  | tags: 2 copies|   512 x 64 per bank, 2 x 2 x 256 tags,
+   | of 512 x 64   |  | valid, dirty, |   valid, dirty and LRU in flops
+   +-------^-------+  | LRU           |
+           |          +-------^-------+
+   +-------+------------------+-------+   +------------------+
+   | miss: fills, victim, write queue,|   | registers, fault |
+   | maintenance, size change         |   | record, 2 MPUs   |
+   +----------------+-----------------+   +------------------+
+                    |
+          shared-memory request and response
+```
+
+### Features
+
+- Two data ports with the cluster's protocol, grants and stall from flops, and load data two
+  cycles after the grant for the SRAM part, cache hits, registers and denied accesses.
+- Eight banks of 512 x 64 behind the RAM wrapper `fdsp_ram_sp`, which maps each bank to eight
+  byte-lane 512 x 8 macros and each tag RAM to one 256 x 32 macro of the ASAP7 platform when built
+  with `FDSP_RAM_MACROS`, with simulation models of the two macros in `dv/macros/`.
+- Bank scheduling by grant order: the oldest claimant wins each bank at each edge, stores claim at
+  the end of M1 and yield to older claims, and each port has two held entries.
+- Line state, the write queue, registers and the fault record kept in grant order across both
+  ports by cancelling and replaying younger accesses in M1.
+- Cache sizes of 0, 4, 8, 16 and 32 KB, LRU replacement, write-back with allocation on load
+  misses, fills in wrap order with the missed doubleword returned from its beat, and dirty victims
+  written back right after their fill.
+- A four-entry write buffer and the victim line in one ordered write queue, reads held behind
+  earlier writes, up to eight outstanding requests matched in order, and bus errors recorded.
+- An attribute table of 256 regions of 16 MB, eight protection regions with a default permission,
+  a fault record with overflow and clear, and `l1d_fault`.
+- Global and block writeback, invalidate and writeback-invalidate, and the size change.
+- Bound checkers of every unit, a transaction-level reference model, a shared-memory model with
+  random delays and errors, random and directed tests, and two Murphi models of the ordering and
+  replay rules (`make model`, outside CI, described in [model/README.rst](model/README.rst)).
+
+### Building and testing
+
+`make lint`, `make elab` and `make test` cover the controller beside the cluster: lint runs on its
+shipped build (`rtl/fdsp_l1d.f`), with its checkers (`rtl/fdsp_l1d_checkers.f`) and with the RAM
+macros, and the elaboration check reads it whole. Its testbench is in `dv/l1d/`, with the test
+lists `dv/l1d/tests.mk`, `dv/l1d/tests_directed.mk` and `dv/l1d/tests_review2.mk`. A test is
+selected by `+TEST`, for example `make build/test/l1d_cache_4k_s1/sim.result`. The Verilator build
+of this testbench is compiled without C++ optimization, because every test is inlined into one
+function. `make model` checks the two protocol models with Rumur and needs the Debian package
+`rumur`. Its mutants join `make mutants`: 30 rows were drawn with seed 15 over the
+controller's units, half of them in its control units, and two left the table because they do
+not build.
+
+### Measured results of the controller
+
+Every figure names the make target that measured it. The shared-memory model answered the first
+beat of a read two cycles after the request and sent the beats back to back.
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| Both ports streaming loads and stores through the SRAM part, through cache hits and through both, under the claim rule | one access per port per cycle, no stall | 200 accesses per port in 200 cycles, 0 stall cycles, 0 low-grant cycles and every load back in two cycles, in all three streams | `make test` (`l1d_targets_stream`) |
+| Bank conflicts in the SRAM part | a conflict delays only the younger access, by one cycle | 16 isolated same-bank load pairs: 16 low-grant cycles, all on the younger port; banks walked in step: 1 conflict, 1 cycle | `make test` (`l1d_targets_conflict`) |
+| Bank conflict between two external store hits | a conflict delays only the younger access, by one cycle | missed: the next external load hits of both ports, which meet on no bank, return 2 cycles late, and port B's second load 3 | `make test` (`l1d_review2_conflict_external`) |
+| Miss penalty beyond the shared memory's latency | reported | 6 cycles for a clean miss, 7 with a dirty victim, 4 for an uncached load | `make test` (`l1d_targets_miss`) |
+| Cached loads of doubleword k on port A and k+4 on port B | reported | 63 conflicts in 68 cycles | `make test` (`l1d_review_28`) |
+| Protocol models | no error, deadlock or unreached cover point | messages: 47,866 states, liveness proved; pipeline: 2,570,312 states; each of the four deliberate faulty variants is caught | `make model` |
+| Controller mutants | every one killed, at most two waived | 28 rows: 24 killed, 2 proved equivalent (m139, m150), 2 waived (m124, m151) | `make mutants` |
+| Controller tests | every test passes | 66 tests, each in the simulator and in Verilator, all pass | `make test` |
+
+Not yet done for the controller: synthesis, layout and the equivalence check of its netlist,
+formal proofs, line and branch coverage and its cover points. Its constraints and layout
+settings are not written yet, so none of its timing is measured.
+
 ## Known issues
 
 Each line is a known failure, a missed or unconfirmed target, or a weakness of the checks, with
@@ -315,3 +415,37 @@ its reason.
   m011, m020, m024 and m029 are the exception: when their lines were rewritten, they were moved
   by hand onto the new lines with a new old and new text, instead of leaving the table and being
   drawn again.
+
+The controller's own known issues and the limits of its checks:
+
+- A bank conflict between two external store hits also delays the next external accesses of both
+  ports, which meet on no bank: 2 cycles for three load hits and 3 for a fourth
+  (`make test`, `l1d_review2_conflict_external`), against the plan's target that a conflict delays
+  only the younger access by one cycle. The delay comes from the cancellations that keep line
+  state and the write queue in grant order, and the target holds for the SRAM part
+  (`l1d_targets_conflict`). No change of the design was tried.
+- Synthesis, layout, the equivalence check, formal proofs and coverage of the controller are not
+  done. Two paths are not measured and are at risk: C0 from the request inputs through the age
+  choice of eight claimants and the held entries' standing claims to the RAM pins, and the M1
+  store write enable, which depends on the other port's miss decision in the same cycle.
+- The grant sequence number is 4 bits wide. The bank scheduling checker asserts in every test that
+  no access in flight is 8 or more grant cycles old, which is not proved. That the held entries'
+  standing claims can never hold back a store that a pending blocking operation waits for is
+  argued from the accept rules, not proved.
+- The RAM wrapper holds its read data between reads with the macro models of `dv/macros/`, which
+  are written here; the platform's own model does not promise it. No unit relies on the hold
+  (mutant m151 is waived for this reason).
+- The controller testbench leaves these unchecked, and counts them where they occur: fault-record
+  reads while a write error may still be in flight, the bytes of a same-cycle load and store of
+  one doubleword (each byte may come from either order), SRAM stores granted in the last eight
+  cycles before a reset, and a load in the first cycle after a reset whose row was cache before
+  it. Load timing after a conflict, a cancellation or a stall, the cycle in which `l1d_fault`
+  rises and the stall of a full write buffer are checked in directed tests only, and a bus error
+  and a port fault at one edge are not tested.
+- The protocol models stop at four accesses, leave out errors, protection, registers,
+  maintenance, size changes and reset, and let a blocking operation last one cycle
+  ([model/README.rst](model/README.rst)).
+- A port posts at most one store at an edge, so a held store and a store in M1 of one port that
+  win their banks together post one after the other. Chains of bank losses add cancellations in M1
+  beyond the rules' minimum. Both cost cycles, not data.
+- The controller does not yet run with the cluster: there is no testbench with both blocks.
