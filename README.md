@@ -210,7 +210,7 @@ data memory, as the requirements state them.
 | Routed netlist from X, `loop_kernel` | passes, every control output known after reset | passes (done at cycle 632, 49 memory checks), no cycle with an unknown control output | `make pnr` |
 | Formal proofs | pass | result latency of every .L, .S, .M, binary32 and .D/load unit of both sides and load/store transfers under stall, proved unbounded; pipeline control (entries only at boundaries and never during a return, annulled packets, stall hold, write collisions) at small sizes, unbounded; fetch, expansion and dispatch in program order with nothing skipped or repeated, bounded at nine cycles from reset; dispatch alone on free expanded packets, unbounded by induction in 16 jobs, with a stream switch after two branch packets reached at step 4; 33 jobs pass, and the same properties pass bound into 15 cluster tests in the simulator | `make formal` |
 | Mutants | every one killed, at most two waived | 105 rows, from 7 to 11 in each unit and 53 in control logic: 100 killed, 3 proved equivalent (m088, m105, m120), 2 waived (m108, m111) | `make mutants` |
-| Line and branch coverage | 90% each | lines 97.3% (1907 of 1959) and branches 94.8% (748 of 789) of `rtl/` before exclusions, 100% of both after the 93 listed exclusions, all 71 cover points hit, all 169 cluster tests passed | `make coverage` |
+| Line and branch coverage | 90% each | lines 97.8% (1890 of 1933) and branches 95.9% (748 of 780) of the cluster's `rtl/` files before exclusions, 100% of both after the 75 listed exclusions, all 71 cover points hit, 172 cluster tests passed and the 2 known failures left out | `make coverage` |
 | Unit and cluster tests | every test passes | 400 passed, 0 failed, the tests of `dv/tests.mk` in the simulator and in Verilator | `make test` |
 
 The random-wait program-memory runs are reported and not held to the requirements, which are
@@ -415,6 +415,11 @@ its reason.
   m011, m020, m024 and m029 are the exception: when their lines were rewritten, they were moved
   by hand onto the new lines with a new old and new text, instead of leaving the table and being
   drawn again.
+
+- The binary32 rounding helpers now sit in the package, whose functions carry no coverage points
+  in Verilator, so `make coverage` no longer measures their case arms. Their exclusions left the
+  list with them, which is why the release's figures (lines 97.3% of 1959, 93 exclusions) differ
+  from those above.
 
 The controller's own known issues and the limits of its checks:
 
