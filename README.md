@@ -43,7 +43,8 @@ This is release 1.0 of `fdsp_cluster`. It contains every feature listed below: t
 with its file lists, the specification, the register header, the testbench with its reference
 model and tests, the formal proofs, the synthesis constraints in `syn/` and the layout settings in
 `pnr/`. The figures under Measured results come from `.ci/run` and from `make synth` and
-`make pnr`, all on the RTL of this release. No test of the release failed, and no data corruption
+`make pnr`, all on the RTL of this release, except the test counts, coverage and mutants, which
+come from the last run of `.ci/run` on this repository as it now stands. No test of the release failed, and no data corruption
 or hang is known. Two seeds of `random_flow_irq` added since fail on the test's own minimum of
 interrupts and are listed in `dv/known_failures.txt`. Since the release the binary32 rounding
 helpers moved into the package. The elaborated cluster is the same netlist as the release's, as
@@ -209,7 +210,7 @@ data memory, as the requirements state them.
 | Routed netlist against the RTL | proved equal | equivalent (mode replace, registers free, 235 outputs) | `make pnr` |
 | Routed netlist from X, `loop_kernel` | passes, every control output known after reset | passes (done at cycle 632, 49 memory checks), no cycle with an unknown control output | `make pnr` |
 | Formal proofs | pass | result latency of every .L, .S, .M, binary32 and .D/load unit of both sides and load/store transfers under stall, proved unbounded; pipeline control (entries only at boundaries and never during a return, annulled packets, stall hold, write collisions) at small sizes, unbounded; fetch, expansion and dispatch in program order with nothing skipped or repeated, bounded at nine cycles from reset; dispatch alone on free expanded packets, unbounded by induction in 16 jobs, with a stream switch after two branch packets reached at step 4; 33 jobs pass, and the same properties pass bound into 15 cluster tests in the simulator | `make formal` |
-| Mutants | every one killed, at most two waived | 105 rows, from 7 to 11 in each unit and 53 in control logic: 100 killed, 3 proved equivalent (m088, m105, m120), 2 waived (m108, m111) | `make mutants` |
+| Mutants of the cluster | every one killed, at most two waived | 105 rows, from 7 to 11 in each unit and 53 in control logic: 100 killed, 3 proved equivalent (m088, m105, m120), 2 waived (m108, m111) | `make mutants` |
 | Line and branch coverage | 90% each | lines 97.8% (1890 of 1933) and branches 95.9% (748 of 780) of the cluster's `rtl/` files before exclusions, 100% of both after the 75 listed exclusions, all 71 cover points hit, 172 cluster tests passed and the 2 known failures left out | `make coverage` |
 | Unit, cluster and controller tests | every test passes | 538 passed, 0 failed and 4 known failures (two `random_flow_irq` seeds in both simulators), the tests of `dv/tests.mk` and `dv/l1d/tests*.mk` in the simulator and in Verilator, in a run of `.ci/run` | `make test` |
 
