@@ -448,6 +448,8 @@ The controller's own known issues and the limits of its checks:
   it. Load timing after a conflict, a cancellation or a stall, the cycle in which `l1d_fault`
   rises and the stall of a full write buffer are checked in directed tests only, and a bus error
   and a port fault at one edge are not tested.
+- The protocol models were written alongside the ordering core, not before its RTL, and the rules
+  they needed were added to the specification and checked against the RTL afterwards.
 - The protocol models stop at four accesses, leave out errors, protection, registers,
   maintenance, size changes and reset, and let a blocking operation last one cycle
   ([model/README.rst](model/README.rst)).
