@@ -52,43 +52,36 @@ done; \
 exit $$status
 endef
 
+# Lint one build in Verilator and slang: $(call lint_build,label,top,file lists,define)
+define lint_build
+@echo "lint: Verilator, $(1)"
+verilator --lint-only -Wall --quiet $(addprefix +define+,$(4)) --top-module $(2) $(VLT_WAIVERS) $(addprefix -F ,$(3))
+@echo "lint: slang, $(1)"
+slang -q $(addprefix -D ,$(4)) --top $(2) -Wextra -Werror -F $(SLANG_WAIVERS) $(addprefix -F ,$(3))
+endef
+
+# Compile a register header as C99 and C++: $(call lint_header,label,header name without .h)
+define lint_header
+@echo "lint: $(1) as C99 and C++"
+printf '#include "$(2).h"\ntypedef int $(2)_used;\n' | \
+  gcc -std=c99 -Wall -Wextra -pedantic -Werror -fsyntax-only -Isw -x c -
+printf '#include "$(2).h"\ntypedef int $(2)_used;\n' | \
+  g++ -Wall -Wextra -pedantic -Werror -fsyntax-only -Isw -x c++ -
+endef
+
 lint:
 	$(call check_list,$(RTL_LIST))
-	@echo "lint: Verilator, shipped build"
-	verilator --lint-only -Wall --quiet --top-module $(TOP) $(VLT_WAIVERS) -F $(RTL_LIST)
-	@echo "lint: slang, shipped build"
-	slang -q --top $(TOP) -Wextra -Werror -F $(SLANG_WAIVERS) -F $(RTL_LIST)
+	$(call lint_build,shipped build,$(TOP),$(RTL_LIST))
 	$(call check_list,$(CHECKER_LIST))
-	@echo "lint: Verilator, shipped build with checkers"
-	verilator --lint-only -Wall --quiet --top-module $(TOP) $(VLT_WAIVERS) -F $(RTL_LIST) -F $(CHECKER_LIST)
-	@echo "lint: slang, shipped build with checkers"
-	slang -q --top $(TOP) -Wextra -Werror -F $(SLANG_WAIVERS) -F $(RTL_LIST) -F $(CHECKER_LIST)
-	@echo "lint: register header as C99 and C++"
-	printf '#include "fdsp_regs.h"\ntypedef int fdsp_regs_used;\n' | \
-	  gcc -std=c99 -Wall -Wextra -pedantic -Werror -fsyntax-only -Isw -x c -
-	printf '#include "fdsp_regs.h"\ntypedef int fdsp_regs_used;\n' | \
-	  g++ -Wall -Wextra -pedantic -Werror -fsyntax-only -Isw -x c++ -
-	@echo "lint: controller register header as C99 and C++"
-	printf '#include "fdsp_l1d_regs.h"\ntypedef int fdsp_l1d_regs_used;\n' | \
-	  gcc -std=c99 -Wall -Wextra -pedantic -Werror -fsyntax-only -Isw -x c -
-	printf '#include "fdsp_l1d_regs.h"\ntypedef int fdsp_l1d_regs_used;\n' | \
-	  g++ -Wall -Wextra -pedantic -Werror -fsyntax-only -Isw -x c++ -
+	$(call lint_build,shipped build with checkers,$(TOP),$(RTL_LIST) $(CHECKER_LIST))
+	$(call lint_header,register header,fdsp_regs)
+	$(call lint_header,controller register header,fdsp_l1d_regs)
 	$(call check_list,$(L1D_LIST))
-	@echo "lint: Verilator, controller's shipped build"
-	verilator --lint-only -Wall --quiet --top-module $(L1D_TOP) $(VLT_WAIVERS) -F $(L1D_LIST)
-	@echo "lint: slang, controller's shipped build"
-	slang -q --top $(L1D_TOP) -Wextra -Werror -F $(SLANG_WAIVERS) -F $(L1D_LIST)
+	$(call lint_build,controller's shipped build,$(L1D_TOP),$(L1D_LIST))
 	$(call check_list,$(L1D_CHECKER_LIST))
-	@echo "lint: Verilator, controller with checkers"
-	verilator --lint-only -Wall --quiet --top-module $(L1D_TOP) $(VLT_WAIVERS) -F $(L1D_LIST) -F $(L1D_CHECKER_LIST)
-	@echo "lint: slang, controller with checkers"
-	slang -q --top $(L1D_TOP) -Wextra -Werror -F $(SLANG_WAIVERS) -F $(L1D_LIST) -F $(L1D_CHECKER_LIST)
+	$(call lint_build,controller with checkers,$(L1D_TOP),$(L1D_LIST) $(L1D_CHECKER_LIST))
 	$(call check_list,$(L1D_MACRO_LIST))
-	@echo "lint: Verilator, controller with RAM macros"
-	verilator --lint-only -Wall --quiet +define+$(L1D_MACRO_DEFINE) --top-module $(L1D_TOP) $(VLT_WAIVERS) \
-	  -F $(L1D_LIST) -F $(L1D_MACRO_LIST)
-	@echo "lint: slang, controller with RAM macros"
-	slang -q -D $(L1D_MACRO_DEFINE) --top $(L1D_TOP) -Wextra -Werror -F $(SLANG_WAIVERS) -F $(L1D_LIST) -F $(L1D_MACRO_LIST)
+	$(call lint_build,controller with RAM macros,$(L1D_TOP),$(L1D_LIST) $(L1D_MACRO_LIST),$(L1D_MACRO_DEFINE))
 	@echo "lint: clean"
 
 elab:
