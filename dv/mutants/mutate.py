@@ -255,9 +255,10 @@ def block_of(file_name):
 def report(args):
     counts = {}
     waivers = read_waivers(args.waivers)
-    ids = {row["id"] for row in read_table(args.table)}
+    rows = read_table(args.table)
+    files = {row["id"]: row["file"] for row in rows}
     status = 0
-    for row in read_table(args.table):
+    for row in rows:
         result_path = os.path.join(args.results, row["id"], "result")
         if row["id"] not in args.ids:
             result = f"pending, test {row['test']} is not in the test list"
@@ -275,13 +276,13 @@ def report(args):
             status = 1
         counts[kind] = counts.get(kind, 0) + 1
         print(f"{row['id']} {row['file']}:{row['line']} {row['operator']} [{row['test']}]: {result}")
-    for waived_id in sorted(set(waivers) - ids):
+    for waived_id in sorted(set(waivers) - set(files)):
         print(f"{waived_id}: waived but not in the table")
         status = 1
     # Each block may waive at most MAX_WAIVERS of its own rows
-    files = {row["id"]: row["file"] for row in read_table(args.table)}
-    for block in sorted({block_of(files[waived_id]) for waived_id in waivers if waived_id in files}):
-        count = sum(1 for waived_id in waivers if waived_id in files and block_of(files[waived_id]) == block)
+    blocks = [block_of(files[waived_id]) for waived_id in waivers if waived_id in files]
+    for block in sorted(set(blocks)):
+        count = blocks.count(block)
         if count > MAX_WAIVERS:
             print(f"{count} waivers in the {block}, at most {MAX_WAIVERS} are allowed")
             status = 1
