@@ -16,12 +16,15 @@ package fdsp_l1d_ref_pkg;
   } access_t;
 
   // A doubleword of model memory. Bytes with known low match anything, and a byte with has_alt set
-  // may also hold alt, which is how a same-cycle A and B pair with free order is kept.
+  // may also hold alt, which is how a same-cycle A and B pair with free order is kept. With whole
+  // set, the alternatives are one doubleword: either every byte holds value or every byte with
+  // has_alt holds alt.
   typedef struct {
     logic [63:0] value;
     logic [7:0]  known;
     logic [7:0]  has_alt;
     logic [63:0] alt;
+    bit          whole;
   } cell_t;
 
   // Expected load data, with the cycle of its return where the port timing fixes it (0 if not)
@@ -104,6 +107,7 @@ package fdsp_l1d_ref_pkg;
     slot.known = '1;
     slot.has_alt = '0;
     slot.alt = '0;
+    slot.whole = 1'b0;
     return slot;
   endfunction
 
@@ -119,6 +123,7 @@ package fdsp_l1d_ref_pkg;
 
   // Whether seen data is allowed by a slot, on the bytes in care
   function automatic bit cell_matches(cell_t slot, logic [63:0] seen, logic [7:0] care);
+    if (slot.whole) return whole_matches(slot, seen, care);
     for (int index = 0; index < 8; index++) begin
       if (!care[index] || !slot.known[index]) continue;
       if (seen[8*index+:8] === slot.value[8*index+:8]) continue;
@@ -126,6 +131,22 @@ package fdsp_l1d_ref_pkg;
       return 1'b0;
     end
     return 1'b1;
+  endfunction
+
+  // Seen data against either whole alternative of a slot
+  function automatic bit whole_matches(cell_t slot, logic [63:0] seen, logic [7:0] care);
+    bit first;
+    bit second;
+    first = 1'b1;
+    second = 1'b1;
+    for (int index = 0; index < 8; index++) begin
+      logic [7:0] other;
+      if (!care[index] || !slot.known[index]) continue;
+      other = slot.has_alt[index] ? slot.alt[8*index+:8] : slot.value[8*index+:8];
+      if (seen[8*index+:8] !== slot.value[8*index+:8]) first = 1'b0;
+      if (seen[8*index+:8] !== other) second = 1'b0;
+    end
+    return first || second;
   endfunction
 
   class fdsp_l1d_ref;
@@ -190,6 +211,7 @@ package fdsp_l1d_ref_pkg;
     int maintenance_lines = 0;
     int size_changes = 0;
     int unknown_record_reads = 0;
+    int pair_loads = 0;
     bit last_took_effect;
 
     function new();
@@ -198,6 +220,7 @@ package fdsp_l1d_ref_pkg;
         sram[index].known = '0;
         sram[index].has_alt = '0;
         sram[index].alt = '0;
+        sram[index].whole = 1'b0;
       end
       reset_state();
     endfunction
@@ -790,12 +813,14 @@ package fdsp_l1d_ref_pkg;
     endfunction
 
     // Apply a same-cycle pair in grant order, port A first. A load and a store of one doubleword
-    // may take effect in either order.
+    // may take effect in either order, each as a whole, so the load returns either the whole old or
+    // the whole new doubleword.
     function void apply_pair(access_t access_a, access_t access_b, output cell_t result_a,
                              output cell_t result_b);
       logic [7:0] overlap;
       cell_t before_b;
       bit a_effect;
+      bit load_faults;
 
       // The load returns the whole doubleword, so every byte of the store counts
       overlap = (access_a.addr == access_b.addr) ? (access_a.we ? access_a.be : access_b.be) : 8'h00;
@@ -805,18 +830,27 @@ package fdsp_l1d_ref_pkg;
         result_b = apply(access_b);
         return;
       end
+
+      // A load that faults returns 0 in either order
+      load_faults = fault_of(access_a.we ? access_b : access_a) != CAUSE_NONE;
       before_b = peek(access_b);
       result_a = apply(access_a);
       a_effect = last_took_effect;
       result_b = apply(access_b);
 
       // A load and B store: A may see B's bytes
-      if (!access_a.we && last_took_effect) result_a = add_alt(result_a, access_b.wdata, overlap);
+      if (!access_a.we && last_took_effect && !load_faults) begin
+        result_a = add_alt(result_a, access_b.wdata, overlap);
+        result_a.whole = 1'b1;
+        pair_loads++;
+      end
 
       // A store and B load: B may see the bytes from before A
-      if (access_a.we && a_effect) begin
+      if (access_a.we && a_effect && !load_faults) begin
         result_b = add_alt(result_b, before_b.value, overlap & before_b.known);
         result_b.known &= ~(overlap & ~before_b.known);
+        result_b.whole = 1'b1;
+        pair_loads++;
       end
     endfunction
 
@@ -841,9 +875,9 @@ package fdsp_l1d_ref_pkg;
 
     function string summary();
       return $sformatf(
-          "%0d loads, %0d stores, %0d hits, %0d misses, %0d victims, %0d uncached, %0d posted, %0d maintenance lines, %0d size changes, %0d faults, %0d fault record reads left unchecked",
+          "%0d loads, %0d stores, %0d hits, %0d misses, %0d victims, %0d uncached, %0d posted, %0d maintenance lines, %0d size changes, %0d faults, %0d fault record reads left unchecked, %0d loads beside a same-cycle store of their doubleword",
           loads, stores, hits, misses, victims, uncached, posted, maintenance_lines, size_changes,
-          faults, unknown_record_reads);
+          faults, unknown_record_reads, pair_loads);
     endfunction
   endclass
 

@@ -180,7 +180,11 @@ module fdsp_l1d_tb;
       if (!slot.known[index]) text = {text, "--"};
       else text = {text, $sformatf("%h", slot.value[8*index+:8])};
     end
-    if (slot.has_alt != 0) text = {text, $sformatf(" (or %h in bytes %b)", slot.alt, slot.has_alt)};
+    if (slot.has_alt != 0 && slot.whole)
+      text = {text, $sformatf(" (or %h as a whole)",
+                              (slot.value & ~byte_mask(slot.has_alt)) | (slot.alt & byte_mask(slot.has_alt)))};
+    else if (slot.has_alt != 0)
+      text = {text, $sformatf(" (or %h in bytes %b)", slot.alt, slot.has_alt)};
     return text;
   endfunction
 
