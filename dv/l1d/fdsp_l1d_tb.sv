@@ -145,6 +145,7 @@ module fdsp_l1d_tb;
   longint max_cycles = 200000;
   longint cycle = 0;
   int errors = 0;
+  int data_errors = 0;
   longint unsigned load_checks = 0;
   longint unsigned request_checks = 0;
   longint unsigned other_checks = 0;
@@ -192,6 +193,7 @@ module fdsp_l1d_tb;
   function automatic void check_load(int port, logic [63:0] data);
     load_expect_t expect_entry;
     if (expected[port].size() == 0) begin
+      data_errors++;
       fail($sformatf("port %s load data %h without an outstanding load", port_name(port), data));
       return;
     end
@@ -204,10 +206,12 @@ module fdsp_l1d_tb;
       fail($sformatf("port %s %s at %h granted in cycle %0d returned in cycle %0d, due in %0d",
                      port_name(port), expect_entry.what, {expect_entry.addr, 3'b0},
                      expect_entry.cycle, cycle, expect_entry.due));
-    if (!cell_matches(expect_entry.data, data, 8'hFF))
+    if (!cell_matches(expect_entry.data, data, 8'hFF)) begin
+      data_errors++;
       fail($sformatf("port %s %s at %h granted in cycle %0d: expected %s, seen %h",
                      port_name(port), expect_entry.what, {expect_entry.addr, 3'b0},
                      expect_entry.cycle, cell_text(expect_entry.data), data));
+    end
   endfunction
 
   function automatic string describe(access_t access);
@@ -243,11 +247,13 @@ module fdsp_l1d_tb;
     sm_request_t want;
     request_checks++;
     if (model.predicted.size() == 0) begin
+      data_errors++;
       fail($sformatf("shared-memory request not predicted: %s", request_text(seen)));
       return;
     end
     want = model.predicted.pop_front();
     if (trace) $display("trace %0d: request %s", cycle, request_text(seen));
+    if (!request_matches(want, seen) || want.err != seen.err) data_errors++;
     if (!request_matches(want, seen))
       fail($sformatf("shared-memory request %s, expected %s predicted in cycle %0d",
                      request_text(seen), request_text(want), want.cycle));
@@ -658,7 +664,8 @@ module fdsp_l1d_tb;
       errors++;
     end
     if (errors == 0) $display("PASS %s seed %0d", test_name, seed);
-    else $display("FAIL %s seed %0d: %0d errors", test_name, seed, errors);
+    else $display("FAIL %s seed %0d: %0d errors, %0d of them in load data or shared-memory requests",
+                  test_name, seed, errors, data_errors);
     $finish;
   endtask
 
