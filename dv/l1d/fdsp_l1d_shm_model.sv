@@ -51,6 +51,10 @@ module fdsp_l1d_shm_model
   int read_error_percent = 0;
   int write_error_percent = 0;
 
+  // Offer no response while set. The controller raises sm_rsp_ready in every cycle, so no beat on
+  // offer is taken back when a test sets it.
+  bit hold_responses = 1'b0;
+
   // Requests seen, for the scoreboard, and responses finished (1 for a failed one)
   sm_request_t seen[$];
   bit finished[$];
@@ -314,7 +318,7 @@ module fdsp_l1d_shm_model
 
       // Next cycle's ready and response beat
       sm_req_ready <= rng.chance(ready_percent);
-      if (responses.size() > 0 && cycle >= responses[0].ready_cycle) begin
+      if (!hold_responses && responses.size() > 0 && cycle >= responses[0].ready_cycle) begin
         sm_rsp_valid <= 1'b1;
         sm_rsp_data <= responses[0].data[beat];
         sm_rsp_last <= beat == responses[0].beats - 1;
