@@ -7,6 +7,7 @@
 `include "fdsp_l1d_test_reset.svh"
 `include "fdsp_l1d_test_protocol.svh"
 `include "fdsp_l1d_test_review2.svh"
+`include "fdsp_l1d_test_review3.svh"
 
 // Run a directed test by name, and say whether the name is one of them
 task automatic run_directed_test(string name, output bit known);
@@ -46,6 +47,9 @@ task automatic run_directed_test(string name, output bit known);
     "protocol_replay": test_protocol_replay();
     "protocol_two_held": test_protocol_two_held();
     "protocol_queue": test_protocol_queue();
-    default: run_review2_test(name, known);
+    default: begin
+      run_review2_test(name, known);
+      if (!known) run_review3_test(name, known);
+    end
   endcase
 endtask

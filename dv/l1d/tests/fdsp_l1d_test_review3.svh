@@ -1,0 +1,188 @@
+// Third review cases
+
+// Model contents of a doubleword, which must be fully known
+function automatic logic [63:0] known_dword(logic [31:0] byte_addr);
+  access_t access;
+  cell_t slot;
+  access = '{PORT_A, 1'b0, byte_addr[31:3], 8'hFF, 64'h0, this_cycle()};
+  slot = model.peek(access);
+  directed_check(slot.known === 8'hFF && slot.has_alt == 0,
+                 $sformatf("the model does not know the doubleword at %h", byte_addr));
+  return slot.value;
+endfunction
+
+// Load data returned on a port between two cycles, oldest first
+function automatic void load_returns(int port, longint first, longint last, ref longint cycles[$],
+                                     ref logic [63:0] values[$]);
+  cycles.delete();
+  values.delete();
+  for (longint at = first; at <= last; at++) begin
+    port_trace_t now;
+    now = port_trace_at(at);
+    if (now.rvalid[port] === 1'b1) begin
+      cycles.push_back(at);
+      values.push_back(now.rdata[port]);
+    end
+  end
+endfunction
+
+// Load of one port and store of the other to one doubleword, both granted in one cycle
+task automatic pair_case(string label, int load_port, logic [31:0] target, logic [7:0] store_be);
+  longint t;
+  int store_port;
+  logic [63:0] old_value;
+  logic [63:0] new_value;
+  logic [63:0] data;
+  longint cycles[$];
+  logic [63:0] values[$];
+  store_port = 1 - load_port;
+  old_value = known_dword(target);
+
+  // Change a byte in each half, so that a torn doubleword differs from both outcomes
+  data = ~old_value;
+  new_value = (old_value & ~byte_mask(store_be)) | (data & byte_mask(store_be));
+
+  @(negedge clk);
+  t = this_cycle() + 1;
+  $display("[%s] %s: port %s loads and port %s stores bytes %b of %h in cycle %0d", test_name,
+           label, port_name(load_port), port_name(store_port), store_be, target, t);
+  if (load_port == PORT_A) begin
+    load(PORT_A, target);
+    store(PORT_B, target, data, store_be);
+  end else begin
+    store(PORT_A, target, data, store_be);
+    load(PORT_B, target);
+  end
+  drain();
+  expect_grant(PORT_A, t, load_port != PORT_A, target);
+  expect_grant(PORT_B, t, load_port != PORT_B, target);
+
+  // The load sees the store entirely or not at all
+  load_returns(load_port, t, this_cycle() - 1, cycles, values);
+  directed_check(cycles.size() == 1, $sformatf("%s: port %s returned %0d doublewords for one load",
+                                               label, port_name(load_port), cycles.size()));
+  if (cycles.size() == 1) begin
+    directed_check(values[0] === old_value || values[0] === new_value,
+                   $sformatf("%s: port %s returned %h in cycle %0d, expected the old %h or the new %h",
+                             label, port_name(load_port), values[0], cycles[0], old_value, new_value));
+    print_figure({label, ", port ", port_name(load_port), " load saw"},
+                 values[0] === old_value ? "old doubleword" :
+                 values[0] === new_value ? "new doubleword" : "neither");
+  end
+
+  // Both ports read the stored doubleword back
+  @(negedge clk);
+  t = this_cycle() + 1;
+  load(PORT_A, target);
+  load(PORT_B, target);
+  drain();
+  expect_rdata(PORT_A, t, new_value, {label, ", A's read back"});
+  expect_rdata(PORT_B, t, new_value, {label, ", B's read back"});
+endtask
+
+// Each port assignment with whole, straddling and two-byte stores
+task automatic pair_cases(string label, logic [31:0] targets[$]);
+  logic [7:0] enables[3] = '{8'hFF, 8'h3C, 8'h81};
+  foreach (targets[index]) begin
+    pair_case({label, ", A loads"}, PORT_A, targets[index], enables[index % 3]);
+    pair_case({label, ", B loads"}, PORT_B, targets[index], enables[(index + 1) % 3]);
+  end
+endtask
+
+task automatic test_review3_pair_sram();
+  logic [31:0] targets[$];
+  set_port_rates(100, 100);
+
+  // Doublewords in banks 0, 3 and 7, written first
+  targets = '{sram_addr(8), sram_addr(19), sram_addr(47)};
+  foreach (targets[index]) store(PORT_A, targets[index], rng.next64());
+  drain();
+  pair_cases("SRAM part", targets);
+endtask
+
+task automatic test_review3_pair_hit();
+  logic [31:0] targets[$];
+  set_port_rates(100, 100);
+  cache_on(SIZE_4K);
+
+  // Two lines of one set, so that the pairs hit in way 0 and in way 1
+  load(PORT_A, external_addr(CACHED_REGION, 0, 5, 0));
+  drain();
+  load(PORT_A, external_addr(CACHED_REGION, 1, 5, 0));
+  drain();
+  targets = '{external_addr(CACHED_REGION, 0, 5, 2), external_addr(CACHED_REGION, 1, 5, 6),
+              external_addr(CACHED_REGION, 0, 5, 7)};
+  directed_check(line_way(targets[0]) == 0 && line_way(targets[1]) == 1,
+                 $sformatf("set-up failed: the lines are in ways %0d and %0d, not 0 and 1",
+                           line_way(targets[0]), line_way(targets[1])));
+  pair_cases("cache hit", targets);
+endtask
+
+task automatic test_review3_pair_posted();
+  logic [31:0] uncached_targets[$];
+  set_port_rates(100, 100);
+  cache_on(SIZE_4K);
+
+  // Never cacheable: the store is posted and the load is uncached
+  uncached_targets = '{external_addr(UNCACHED_REGION, 0, 9, 1), external_addr(UNCACHED_REGION, 1, 9, 4),
+                       external_addr(UNCACHED_REGION, 0, 10, 6)};
+  pair_cases("posted store, uncached load", uncached_targets);
+
+  // Cacheable lines not in the cache: the store misses and is posted, and the load misses
+  for (int index = 0; index < 6; index++) begin
+    logic [31:0] target;
+    target = external_addr(CACHED_REGION, 2, 12 + index, index);
+    directed_check(line_way(target) < 0, $sformatf("set-up failed: the line of %h is cached", target));
+    if (index % 2 == 0) pair_case("posted store, missed load, A loads", PORT_A, target, 8'hFF);
+    else pair_case("posted store, missed load, B loads", PORT_B, target, 8'h3C);
+  end
+endtask
+
+// Random pairs of a load and a store of one doubleword on the two ports, in step when the
+// ports are free
+task automatic test_review3_pair_random();
+  int first_count;
+  set_port_rates(100, 100);
+  cache_on(SIZE_8K);
+  for (int line_index = 0; line_index < 4; line_index++)
+    load(PORT_A, external_addr(CACHED_REGION, 0, line_index, 0));
+  drain();
+  first_count = model.pair_loads;
+  for (int phase = 0; phase < 3; phase++) begin
+    $display("[%s] phase %0d: %s", test_name, phase,
+             phase == 0 ? "SRAM part" : phase == 1 ? "cache hits" : "posted stores and uncached loads");
+    for (int step = 0; step < 200; step++) begin
+      logic [31:0] target;
+      int load_port;
+      case (phase)
+        0: target = sram_addr(rng.range(0, 31));
+        1: target = external_addr(CACHED_REGION, 0, rng.range(0, 3), rng.range(0, 7));
+        default: target = external_addr(UNCACHED_REGION, 0, rng.range(0, 3), rng.range(0, 7));
+      endcase
+
+      // Start each pair with both ports free, so that most are granted in one cycle
+      if (step % 4 == 0) wait_ports();
+      load_port = rng.range(0, 1);
+      load(load_port, target, random_be());
+      store(1 - load_port, target, rng.next64(), random_be());
+    end
+    drain();
+  end
+  print_figure("loads beside a same-cycle store of their doubleword",
+               $sformatf("%0d", model.pair_loads - first_count));
+  directed_check(model.pair_loads - first_count >= 100,
+                 $sformatf("only %0d loads met a store of their doubleword in one cycle",
+                           model.pair_loads - first_count));
+endtask
+
+// Run a case of this file by name, and say whether the name is one of them
+task automatic run_review3_test(string name, output bit known);
+  known = 1'b1;
+  case (name)
+    "review3_pair_sram": test_review3_pair_sram();
+    "review3_pair_hit": test_review3_pair_hit();
+    "review3_pair_posted": test_review3_pair_posted();
+    "review3_pair_random": test_review3_pair_random();
+    default: known = 1'b0;
+  endcase
+endtask

@@ -1,0 +1,31 @@
+# Third review cases, in the format of dv/tests.mk
+
+TESTS += l1d_review3_pair_sram
+TOP_l1d_review3_pair_sram = fdsp_l1d_tb
+FILES_l1d_review3_pair_sram = dv/l1d/fdsp_l1d_tb.f
+SEED_l1d_review3_pair_sram = 1
+ARGS_l1d_review3_pair_sram = +TEST=review3_pair_sram
+
+TESTS += l1d_review3_pair_hit
+TOP_l1d_review3_pair_hit = fdsp_l1d_tb
+FILES_l1d_review3_pair_hit = dv/l1d/fdsp_l1d_tb.f
+SEED_l1d_review3_pair_hit = 1
+ARGS_l1d_review3_pair_hit = +TEST=review3_pair_hit
+
+TESTS += l1d_review3_pair_posted
+TOP_l1d_review3_pair_posted = fdsp_l1d_tb
+FILES_l1d_review3_pair_posted = dv/l1d/fdsp_l1d_tb.f
+SEED_l1d_review3_pair_posted = 1
+ARGS_l1d_review3_pair_posted = +TEST=review3_pair_posted
+
+TESTS += l1d_review3_pair_random_s1
+TOP_l1d_review3_pair_random_s1 = fdsp_l1d_tb
+FILES_l1d_review3_pair_random_s1 = dv/l1d/fdsp_l1d_tb.f
+SEED_l1d_review3_pair_random_s1 = 1
+ARGS_l1d_review3_pair_random_s1 = +TEST=review3_pair_random
+
+TESTS += l1d_review3_pair_random_s2
+TOP_l1d_review3_pair_random_s2 = fdsp_l1d_tb
+FILES_l1d_review3_pair_random_s2 = dv/l1d/fdsp_l1d_tb.f
+SEED_l1d_review3_pair_random_s2 = 2
+ARGS_l1d_review3_pair_random_s2 = +TEST=review3_pair_random
