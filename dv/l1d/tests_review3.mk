@@ -29,3 +29,9 @@ TOP_l1d_review3_pair_random_s2 = fdsp_l1d_tb
 FILES_l1d_review3_pair_random_s2 = dv/l1d/fdsp_l1d_tb.f
 SEED_l1d_review3_pair_random_s2 = 2
 ARGS_l1d_review3_pair_random_s2 = +TEST=review3_pair_random
+
+TESTS += l1d_review3_fault_edge
+TOP_l1d_review3_fault_edge = fdsp_l1d_tb
+FILES_l1d_review3_fault_edge = dv/l1d/fdsp_l1d_tb.f
+SEED_l1d_review3_fault_edge = 1
+ARGS_l1d_review3_fault_edge = +TEST=review3_fault_edge

@@ -175,6 +175,103 @@ task automatic test_review3_pair_random();
                            model.pair_loads - first_count));
 endtask
 
+// Write error and protection faults recorded at one edge. The write's response is held back and
+// let go in the cycle before the faulting accesses are granted, so that its last beat is accepted
+// in their grant cycle and the error is recorded at the end of their M1.
+task automatic fault_edge_case(string label, int index, int store_port, bit fault_a, bit fault_b,
+                               bit fault_stores);
+  longint t;
+  longint start;
+  logic [31:0] posted;
+  logic [31:0] denied[PORTS];
+  logic [63:0] expected_record;
+  longint ends[$];
+  posted = external_addr(UNCACHED_REGION, 1, index, index % 8);
+  denied[PORT_A] = sram_addr(2 * index);
+  denied[PORT_B] = sram_addr(2 * index + 1);
+
+  // Start from an empty record
+  clear_faults(PORT_A);
+  drain();
+  idle(8);
+  directed_check(!model.fault_valid && !model.record_unknown && l1d_fault === 1'b0,
+                 $sformatf("%s: the record is not empty before the case", label));
+
+  // Post the failing write and keep its response back
+  $display("[%s] %s: port %s posts %h, its write fails", test_name, label, port_name(store_port), posted);
+  u_shm.hold_responses = 1'b1;
+  change_errors(0, 100);
+  store(store_port, posted, rng.next64());
+  wait_ports();
+  start = this_cycle();
+  while (u_shm.responses.size() == 0 && this_cycle() - start < 100) @(negedge clk);
+  directed_check(u_shm.responses.size() == 1,
+                 $sformatf("%s: %0d responses waiting, expected the write's", label, u_shm.responses.size()));
+  change_errors(0, 0);
+  idle(4);
+
+  // Let the response go and grant the faulting accesses in its cycle
+  @(negedge clk);
+  t = this_cycle() + 1;
+  $display("[%s] %s: response%s%s%s%s in cycle %0d", test_name, label, fault_a || fault_b ? " and " : " alone",
+           fault_a ? "A's denied access" : "", fault_a && fault_b ? " and " : "",
+           fault_b ? "B's denied access" : "", fault_a || fault_b ? " granted" : "", t);
+  for (int port = 0; port < PORTS; port++) begin
+    if (port == PORT_A ? !fault_a : !fault_b) continue;
+    if (fault_stores) store(port, denied[port], rng.next64());
+    else load(port, denied[port]);
+  end
+  u_shm.hold_responses = 1'b0;
+  drain();
+
+  // The sequence must be the intended one
+  response_ends(t - 1, t + 1, ends);
+  directed_check(ends.size() == 1 && ends[0] == t,
+                 $sformatf("sequence not reached: %s: the write's response ended in cycle %0d, expected %0d",
+                           label, ends.size() > 0 ? ends[0] : -1, t));
+  if (fault_a) expect_grant(PORT_A, t, fault_stores, denied[PORT_A]);
+  if (fault_b) expect_grant(PORT_B, t, fault_stores, denied[PORT_B]);
+
+  // l1d_fault rises in the cycle after the edge that ends the faults' M1
+  directed_check(port_trace_at(t + 1).fault === 1'b0 && port_trace_at(t + 2).fault === 1'b1,
+                 $sformatf("%s: l1d_fault %b%b in cycles %0d and %0d, expected 01", label,
+                           port_trace_at(t + 1).fault, port_trace_at(t + 2).fault, t + 1, t + 2));
+
+  // The bus error is taken first and fills the record, and the port faults set overflow
+  expected_record = {20'b0, 4'd0, CAUSE_WRITE_ERROR, 1'b1, 1'(store_port), 1'(fault_a || fault_b), 1'b1,
+                     posted[31:3], 3'b0};
+  @(negedge clk);
+  t = this_cycle() + 1;
+  read_faults(PORT_A);
+  drain();
+  expect_rdata(PORT_A, t, expected_record, {label, ", record"});
+  clear_record_checked(PORT_A);
+endtask
+
+task automatic test_review3_fault_edge();
+  int index;
+  set_port_rates(100, 100);
+  set_memory(100, 1, 0);
+
+  // Region 3 denies every access to the first 4 KB of the SRAM part
+  set_region(PORT_A, 3, RAM_BASE, RAM_BASE, 1'b1, 1'b0, 1'b0);
+  drain();
+
+  // The write error alone, then with each port's fault and with both
+  index = 0;
+  for (int store_port = 0; store_port < PORTS; store_port++) begin
+    for (int faults = 0; faults < 4; faults++) begin
+      string label;
+      label = $sformatf("write of %s with %s", port_name(store_port),
+                        faults == 0 ? "no port fault" : faults == 1 ? "A's fault" :
+                        faults == 2 ? "B's fault" : "faults of A and B");
+      fault_edge_case(label, index, store_port, faults[0], faults[1], index % 2 == 1);
+      index++;
+    end
+  end
+  set_memory(70, 6, 2);
+endtask
+
 // Run a case of this file by name, and say whether the name is one of them
 task automatic run_review3_test(string name, output bit known);
   known = 1'b1;
@@ -183,6 +280,7 @@ task automatic run_review3_test(string name, output bit known);
     "review3_pair_hit": test_review3_pair_hit();
     "review3_pair_posted": test_review3_pair_posted();
     "review3_pair_random": test_review3_pair_random();
+    "review3_fault_edge": test_review3_fault_edge();
     default: known = 1'b0;
   endcase
 endtask
