@@ -35,3 +35,27 @@ TOP_l1d_review3_fault_edge = fdsp_l1d_tb
 FILES_l1d_review3_fault_edge = dv/l1d/fdsp_l1d_tb.f
 SEED_l1d_review3_fault_edge = 1
 ARGS_l1d_review3_fault_edge = +TEST=review3_fault_edge
+
+TESTS += l1d_review3_hit_conflict_s1
+TOP_l1d_review3_hit_conflict_s1 = fdsp_l1d_tb
+FILES_l1d_review3_hit_conflict_s1 = dv/l1d/fdsp_l1d_tb.f
+SEED_l1d_review3_hit_conflict_s1 = 1
+ARGS_l1d_review3_hit_conflict_s1 = +TEST=review3_hit_conflict
+
+TESTS += l1d_review3_hit_conflict_s2
+TOP_l1d_review3_hit_conflict_s2 = fdsp_l1d_tb
+FILES_l1d_review3_hit_conflict_s2 = dv/l1d/fdsp_l1d_tb.f
+SEED_l1d_review3_hit_conflict_s2 = 2
+ARGS_l1d_review3_hit_conflict_s2 = +TEST=review3_hit_conflict
+
+TESTS += l1d_review3_hit_conflict_s3
+TOP_l1d_review3_hit_conflict_s3 = fdsp_l1d_tb
+FILES_l1d_review3_hit_conflict_s3 = dv/l1d/fdsp_l1d_tb.f
+SEED_l1d_review3_hit_conflict_s3 = 3
+ARGS_l1d_review3_hit_conflict_s3 = +TEST=review3_hit_conflict
+
+TESTS += l1d_review3_sram_conflict_s1
+TOP_l1d_review3_sram_conflict_s1 = fdsp_l1d_tb
+FILES_l1d_review3_sram_conflict_s1 = dv/l1d/fdsp_l1d_tb.f
+SEED_l1d_review3_sram_conflict_s1 = 1
+ARGS_l1d_review3_sram_conflict_s1 = +TEST=review3_sram_conflict

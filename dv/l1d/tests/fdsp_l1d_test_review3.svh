@@ -272,6 +272,222 @@ task automatic test_review3_fault_edge();
   set_memory(70, 6, 2);
 endtask
 
+// Claim edges of the accesses granted between two cycles, replayed from the port trace under the
+// claim rule. Gives each conflict's edge and the losing port, and for each cycle the ports whose
+// grant the rule holds low.
+typedef struct {
+  longint claim_edge;
+  int     loser;
+} conflict_t;
+
+function automatic void replay_claims(longint first, longint last, ref conflict_t conflicts[$],
+                                      ref logic [1:0] rule_low[longint]);
+  claim_t queue[$];
+  conflicts.delete();
+  rule_low.delete();
+  for (longint at = first; at <= last; at++) begin
+    port_trace_t now;
+    int order[$];
+    logic [7:0] taken;
+    now = port_trace_at(at);
+
+    // Grants of this cycle
+    for (int port = 0; port < PORTS; port++) begin
+      if (now.req[port] && now.gnt[port] === 1'b1) begin
+        claim_t entry;
+        entry.port = port;
+        entry.we = now.we[port];
+        entry.addr = now.addr[port];
+        entry.banks = claim_banks(now.addr[port]);
+        entry.granted = at;
+        entry.claim_cycle = now.we[port] ? at + 1 : at;
+        entry.losses = 0;
+        queue.push_back(entry);
+      end
+    end
+
+    // Settle the edge that ends this cycle, oldest first
+    for (int index = 0; index < queue.size(); index++) if (queue[index].claim_cycle == at) order.push_back(index);
+    order.sort() with (queue[item].granted * 2 + queue[item].port);
+    taken = '0;
+    foreach (order[position]) begin
+      if ((queue[order[position]].banks & taken) == 0) begin
+        queue[order[position]].claim_cycle = -1;
+      end else begin
+        queue[order[position]].claim_cycle = at + 1;
+        queue[order[position]].losses++;
+        conflicts.push_back('{at, queue[order[position]].port});
+      end
+      taken |= queue[order[position]].banks;
+    end
+    for (int index = queue.size() - 1; index >= 0; index--) if (queue[index].claim_cycle < 0) queue.delete(index);
+    foreach (queue[index]) begin
+      if (queue[index].losses == 0) continue;
+      if (!rule_low.exists(at + 1)) rule_low[at+1] = 2'b00;
+      rule_low[at+1][queue[index].port] = 1'b1;
+    end
+  end
+endfunction
+
+// Low-grant cycles of each port after each conflict, up to the next conflict edge
+function automatic void conflict_figures(string label, longint first, longint last);
+  conflict_t conflicts[$];
+  logic [1:0] rule_low[longint];
+  int shapes[string];
+  int matched;
+  int groups;
+  int outside[PORTS];
+  bit counted[longint];
+  replay_claims(first, last, conflicts, rule_low);
+  matched = 0;
+  groups = 0;
+  outside = '{0, 0};
+  for (int index = 0; index < conflicts.size(); index++) begin
+    longint claim_edge;
+    longint window_end;
+    int seen_low[PORTS];
+    int rule_count[PORTS];
+    string shape;
+    claim_edge = conflicts[index].claim_edge;
+    if (index > 0 && conflicts[index-1].claim_edge == claim_edge) continue;
+
+    // Window from the cycle after the edge to the next conflict edge, at most eight cycles
+    window_end = claim_edge + 8;
+    for (int next = index + 1; next < conflicts.size(); next++)
+      if (conflicts[next].claim_edge != claim_edge) begin
+        if (conflicts[next].claim_edge < window_end) window_end = conflicts[next].claim_edge;
+        break;
+      end
+    if (window_end > last) window_end = last;
+    seen_low = '{0, 0};
+    rule_count = '{0, 0};
+    for (longint at = claim_edge + 1; at <= window_end; at++) begin
+      counted[at] = 1'b1;
+      for (int port = 0; port < PORTS; port++) begin
+        if (port_trace_at(at).gnt[port] !== 1'b1) seen_low[port]++;
+        if (rule_low.exists(at) && rule_low[at][port]) rule_count[port]++;
+      end
+    end
+    groups++;
+    if (seen_low[PORT_A] == rule_count[PORT_A] && seen_low[PORT_B] == rule_count[PORT_B]) matched++;
+    shape = $sformatf("A %0d, B %0d", seen_low[PORT_A], seen_low[PORT_B]);
+    if (shapes.exists(shape)) shapes[shape]++;
+    else shapes[shape] = 1;
+  end
+
+  // Low grants that follow no conflict
+  for (longint at = first; at <= last; at++) begin
+    if (counted.exists(at)) continue;
+    for (int port = 0; port < PORTS; port++) if (port_trace_at(at).gnt[port] !== 1'b1) outside[port]++;
+  end
+
+  print_figure({label, ", conflict edges"}, $sformatf("%0d with %0d losing claims", groups, conflicts.size()));
+  foreach (shapes[shape])
+    print_figure({label, ", low-grant cycles after a conflict, ", shape}, $sformatf("%0d conflicts", shapes[shape]));
+  print_figure({label, ", conflicts whose low-grant cycles match the claim rule"},
+               $sformatf("%0d of %0d", matched, groups));
+  print_figure({label, ", low-grant cycles after no conflict"},
+               $sformatf("A %0d, B %0d", outside[PORT_A], outside[PORT_B]));
+  directed_check(groups > 0, $sformatf("%s: the ports met on no bank", label));
+  directed_check(matched == groups,
+                 $sformatf("%s: %0d of %0d conflicts delayed more than the younger access by one cycle",
+                           label, groups - matched, groups));
+  directed_check(outside[PORT_A] == 0 && outside[PORT_B] == 0,
+                 $sformatf("%s: grants low in %0d cycles on A and %0d on B after no conflict", label,
+                           outside[PORT_A], outside[PORT_B]));
+endfunction
+
+// Lines of the conflict draws: lines 0 to 3 of tags 0 and 1, one set each, both ways. The SRAM
+// draw maps them to doublewords in the same banks.
+localparam int HIT_LINES = 4;
+
+function automatic logic [31:0] hit_addr(bit sram_part, int tag_index, int line_index, int dword);
+  if (sram_part) return sram_addr(64 * tag_index + 8 * line_index + dword);
+  return external_addr(CACHED_REGION, tag_index, line_index, dword);
+endfunction
+
+// Both ports drawn to meet on bank pairs and sets, under the claim rule
+task automatic conflict_draw(string name, bit sram_part);
+  int misses;
+  set_port_rates(100, 100);
+  cache_on(SIZE_4K);
+
+  // Make every line valid, or give the SRAM doublewords known values
+  for (int tag_index = 0; tag_index < 2; tag_index++)
+    for (int line_index = 0; line_index < HIT_LINES; line_index++) begin
+      if (sram_part)
+        for (int dword = 0; dword < 8; dword++)
+          store(PORT_A, hit_addr(sram_part, tag_index, line_index, dword), rng.next64());
+      else load(PORT_A, hit_addr(sram_part, tag_index, line_index, 0));
+      drain();
+    end
+  if (!sram_part)
+    for (int tag_index = 0; tag_index < 2; tag_index++)
+      for (int line_index = 0; line_index < HIT_LINES; line_index++)
+        directed_check(line_way(hit_addr(sram_part, tag_index, line_index, 0)) >= 0,
+                       $sformatf("set-up failed: line %h is not cached",
+                                 hit_addr(sram_part, tag_index, line_index, 0)));
+  misses = model.misses;
+
+  for (int phase = 0; phase < 4; phase++) begin
+    string label;
+    longint first;
+    int store_percent;
+    store_percent = phase == 3 ? 70 : 40;
+    case (phase)
+      0: set_port_rates(100, 100);
+      1: set_port_rates(100, 70);
+      2: set_port_rates(70, 100);
+      default: set_port_rates(100, 100);
+    endcase
+    label = $sformatf("%s, phase %0d", name, phase);
+    $display("[%s] %s: rates %0d%% and %0d%%, %0d%% stores", test_name, label, u_port_a.rate_percent,
+             u_port_b.rate_percent, store_percent);
+    timing_start(label);
+    first = this_cycle();
+    for (int step = 0; step < 300; step++) begin
+      int line_a;
+      int line_b;
+      int dword_a;
+      int dword_b;
+      line_a = rng.range(0, HIT_LINES - 1);
+      dword_a = rng.range(0, 7);
+
+      // Half of B's accesses in A's set, and most in A's bank pair
+      line_b = rng.chance(50) ? line_a : rng.range(0, HIT_LINES - 1);
+      dword_b = rng.chance(60) ? (dword_a ^ (4 * rng.range(0, 1))) : rng.range(0, 7);
+      if (rng.chance(store_percent))
+        store(PORT_A, hit_addr(sram_part, rng.range(0, 1), line_a, dword_a), rng.next64(), random_be());
+      else load(PORT_A, hit_addr(sram_part, rng.range(0, 1), line_a, dword_a), random_be());
+      if (rng.chance(store_percent))
+        store(PORT_B, hit_addr(sram_part, rng.range(0, 1), line_b, dword_b), rng.next64(), random_be());
+      else load(PORT_B, hit_addr(sram_part, rng.range(0, 1), line_b, dword_b), random_be());
+    end
+    timing_stop();
+    timing_figures(label);
+    conflict_figures(label, first, this_cycle() - 1);
+    drain();
+    directed_check(model.misses == misses,
+                   $sformatf("%s: %0d misses, the draw must only hit", label, model.misses - misses));
+  end
+
+  // Read every doubleword back
+  set_port_rates(100, 100);
+  for (int tag_index = 0; tag_index < 2; tag_index++)
+    for (int line_index = 0; line_index < HIT_LINES; line_index++)
+      for (int dword = 0; dword < 8; dword++) load(dword % 2, hit_addr(sram_part, tag_index, line_index, dword));
+  drain();
+endtask
+
+task automatic test_review3_hit_conflict();
+  conflict_draw("hit conflicts", 1'b0);
+endtask
+
+// The same draw in the SRAM part, where the claim rule is met
+task automatic test_review3_sram_conflict();
+  conflict_draw("SRAM conflicts", 1'b1);
+endtask
+
 // Run a case of this file by name, and say whether the name is one of them
 task automatic run_review3_test(string name, output bit known);
   known = 1'b1;
@@ -281,6 +497,8 @@ task automatic run_review3_test(string name, output bit known);
     "review3_pair_posted": test_review3_pair_posted();
     "review3_pair_random": test_review3_pair_random();
     "review3_fault_edge": test_review3_fault_edge();
+    "review3_hit_conflict": test_review3_hit_conflict();
+    "review3_sram_conflict": test_review3_sram_conflict();
     default: known = 1'b0;
   endcase
 endtask
