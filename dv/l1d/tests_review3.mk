@@ -59,3 +59,21 @@ TOP_l1d_review3_sram_conflict_s1 = fdsp_l1d_tb
 FILES_l1d_review3_sram_conflict_s1 = dv/l1d/fdsp_l1d_tb.f
 SEED_l1d_review3_sram_conflict_s1 = 1
 ARGS_l1d_review3_sram_conflict_s1 = +TEST=review3_sram_conflict
+
+TESTS += l1d_review3_record_read
+TOP_l1d_review3_record_read = fdsp_l1d_tb
+FILES_l1d_review3_record_read = dv/l1d/fdsp_l1d_tb.f
+SEED_l1d_review3_record_read = 1
+ARGS_l1d_review3_record_read = +TEST=review3_record_read
+
+TESTS += l1d_review3_reset_store
+TOP_l1d_review3_reset_store = fdsp_l1d_tb
+FILES_l1d_review3_reset_store = dv/l1d/fdsp_l1d_tb.f
+SEED_l1d_review3_reset_store = 1
+ARGS_l1d_review3_reset_store = +TEST=review3_reset_store
+
+TESTS += l1d_review3_reset_rows
+TOP_l1d_review3_reset_rows = fdsp_l1d_tb
+FILES_l1d_review3_reset_rows = dv/l1d/fdsp_l1d_tb.f
+SEED_l1d_review3_reset_rows = 1
+ARGS_l1d_review3_reset_rows = +TEST=review3_reset_rows

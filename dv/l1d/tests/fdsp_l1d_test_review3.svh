@@ -488,6 +488,187 @@ task automatic test_review3_sram_conflict();
   conflict_draw("SRAM conflicts", 1'b1);
 endtask
 
+// Fault record read granted at an offset from the cycle in which a failed write's response ends.
+// The error is recorded at the end of the cycle after that, and a register read samples the
+// record in its M1, so only a read granted after the response's cycle sees the error.
+task automatic record_read_case(int index, int offset, inout logic [63:0] fields);
+  longint response_cycle;
+  longint read_cycle;
+  longint start;
+  logic [31:0] posted;
+  logic [63:0] expected_record;
+  logic [63:0] error_record;
+  longint ends[$];
+  posted = external_addr(UNCACHED_REGION, 1, 20 + index, index % 8);
+  error_record = {20'b0, 4'd0, CAUSE_WRITE_ERROR, 1'b1, 1'b1, 1'b0, 1'b1, posted[31:3], 3'b0};
+
+  // Start from an empty record
+  clear_faults(PORT_A);
+  drain();
+  idle(8);
+
+  // Post the failing write and keep its response back
+  u_shm.hold_responses = 1'b1;
+  change_errors(0, 100);
+  store(PORT_B, posted, rng.next64());
+  wait_ports();
+  start = this_cycle();
+  while (u_shm.responses.size() == 0 && this_cycle() - start < 100) @(negedge clk);
+  directed_check(u_shm.responses.size() == 1,
+                 $sformatf("read %0d cycles from the response: %0d responses waiting, expected the write's",
+                           offset, u_shm.responses.size()));
+  change_errors(0, 0);
+  idle(4);
+
+  // Let the response go and request the read, each in the cycle before its own
+  @(negedge clk);
+  response_cycle = this_cycle() + 3;
+  read_cycle = response_cycle + offset;
+  $display("[%s] response ends in cycle %0d, record read granted in %0d", test_name, response_cycle,
+           read_cycle);
+  for (longint at = response_cycle - 2; at <= response_cycle + 3; at++) begin
+    wait_until_cycle(at - 1);
+    if (at == response_cycle) u_shm.hold_responses = 1'b0;
+    if (at == read_cycle) read_faults(PORT_A);
+  end
+  drain();
+
+  // The sequence must be the intended one
+  response_ends(response_cycle - 1, response_cycle + 1, ends);
+  directed_check(ends.size() == 1 && ends[0] == response_cycle,
+                 $sformatf("sequence not reached: the write's response ended in cycle %0d, expected %0d",
+                           ends.size() > 0 ? ends[0] : -1, response_cycle));
+  expect_grant(PORT_A, read_cycle, 1'b0, REG_BASE + {20'b0, REG_FAULT_ADDR});
+
+  // An empty record keeps the fields of the last fault
+  expected_record = offset >= 1 ? error_record : (fields & ~64'h0000_0003_0000_0000);
+  expect_rdata(PORT_A, read_cycle, expected_record,
+               $sformatf("record read %0d cycles from the response", offset));
+  directed_check(port_trace_at(response_cycle + 1).fault === 1'b0 &&
+                 port_trace_at(response_cycle + 2).fault === 1'b1,
+                 $sformatf("l1d_fault %b%b in cycles %0d and %0d after the response in %0d, expected 01",
+                           port_trace_at(response_cycle + 1).fault, port_trace_at(response_cycle + 2).fault,
+                           response_cycle + 1, response_cycle + 2, response_cycle));
+  fields = error_record;
+  clear_record_checked(PORT_A);
+endtask
+
+task automatic test_review3_record_read();
+  logic [63:0] fields;
+  set_port_rates(100, 100);
+  set_memory(100, 1, 0);
+  fields = '0;
+  for (int offset = -1; offset <= 2; offset++) record_read_case(offset + 1, offset, fields);
+  set_memory(70, 6, 2);
+endtask
+
+// SRAM store granted a few cycles before the first edge with rst_n low. A store granted at that
+// edge counts on neither side, one whose M1 ends there may or may not write, and one whose M1
+// ended before it has written.
+task automatic reset_store_case(int distance);
+  longint granted;
+  logic [31:0] target;
+  logic [63:0] old_value;
+  logic [63:0] new_value;
+  longint cycles[$];
+  logic [63:0] values[$];
+  target = sram_addr(100 + distance);
+  old_value = rng.next64();
+  new_value = ~old_value;
+  store(PORT_A, target, old_value);
+  drain();
+
+  @(negedge clk);
+  granted = this_cycle() + 1;
+  store(PORT_A, target, new_value);
+  wait_until_cycle(granted + distance);
+  $display("[%s] store granted in cycle %0d, rst_n low from the edge that ends %0d", test_name,
+           granted, granted + distance);
+  reset_here(2);
+  load(PORT_A, target);
+  drain();
+  load_returns(PORT_A, granted + distance + 1, this_cycle() - 1, cycles, values);
+  directed_check(cycles.size() == 1, $sformatf("store %0d cycles before reset: %0d loads returned",
+                                               distance, cycles.size()));
+  if (cycles.size() != 1) return;
+  print_figure($sformatf("store granted %0d cycles before reset, doubleword read after it", distance),
+               values[0] === new_value ? "stored" : values[0] === old_value ? "old" : "neither");
+  case (distance)
+    0: directed_check(values[0] === old_value,
+                      $sformatf("store granted at the reset edge: read %h, expected the old %h",
+                                values[0], old_value));
+    1: directed_check(values[0] === old_value || values[0] === new_value,
+                      $sformatf("store whose M1 ends at the reset edge: read %h, expected the old %h or the stored %h",
+                                values[0], old_value, new_value));
+    default: directed_check(values[0] === new_value,
+                            $sformatf("store %0d cycles before reset: read %h, expected the stored %h",
+                                      distance, values[0], new_value));
+  endcase
+endtask
+
+task automatic test_review3_reset_store();
+  set_port_rates(100, 100);
+  for (int distance = 0; distance <= 4; distance++) reset_store_case(distance);
+endtask
+
+// Cache rows read in the first cycles after a reset, which keep the bytes of their lines
+task automatic test_review3_reset_rows();
+  int set_index;
+  logic [31:0] rows[$];
+  logic [63:0] expected_values[$];
+  longint first;
+  longint cycles[PORTS][$];
+  logic [63:0] values[PORTS][$];
+  set_port_rates(100, 100);
+  cache_on(SIZE_4K);
+  set_index = 3;
+
+  // Both ways of one set, one of them dirty
+  load(PORT_A, external_addr(CACHED_REGION, 0, set_index, 0));
+  drain();
+  load(PORT_A, external_addr(CACHED_REGION, 1, set_index, 0));
+  drain();
+  for (int dword = 0; dword < 8; dword += 3) store(PORT_B, external_addr(CACHED_REGION, 1, set_index, dword), rng.next64());
+  drain();
+
+  // Row of each line doubleword in the SRAM part after reset, with the model's line contents
+  for (int way = 0; way < WAYS; way++) begin
+    int row;
+    row = ROWS - 2 * model.sets + way * model.sets + set_index;
+    directed_check(model.valid[way][set_index], $sformatf("set-up failed: way %0d of set %0d is not valid", way, set_index));
+    for (int dword = 0; dword < LINE_DWORDS; dword++) begin
+      int bank;
+      bank = way == 0 ? dword : dword ^ 4;
+      directed_check(model.line[way][set_index][dword].known === 8'hFF,
+                     $sformatf("the model does not know doubleword %0d of way %0d", dword, way));
+      rows.push_back(RAM_BASE + 32'(row * 64 + bank * 8));
+      expected_values.push_back(model.line[way][set_index][dword].value);
+    end
+  end
+
+  // Reset with nothing in flight, then read the rows from the first cycle with both grants high
+  reset_here(2);
+  first = this_cycle() + 1;
+  foreach (rows[index]) load(index % 2, rows[index]);
+  drain();
+  expect_grant(PORT_A, first, 1'b0, rows[0]);
+  expect_grant(PORT_B, first, 1'b0, rows[1]);
+  for (int port = 0; port < PORTS; port++) load_returns(port, first, this_cycle() - 1, cycles[port], values[port]);
+  foreach (rows[index]) begin
+    int port;
+    int position;
+    port = index % 2;
+    position = index / 2;
+    if (position >= values[port].size()) begin
+      directed_check(1'b0, $sformatf("no data for the load of %h", rows[index]));
+      continue;
+    end
+    directed_check(values[port][position] === expected_values[index],
+                   $sformatf("row read %h in cycle %0d returned %h, the line held %h", rows[index],
+                             cycles[port][position], values[port][position], expected_values[index]));
+  end
+endtask
+
 // Run a case of this file by name, and say whether the name is one of them
 task automatic run_review3_test(string name, output bit known);
   known = 1'b1;
@@ -499,6 +680,9 @@ task automatic run_review3_test(string name, output bit known);
     "review3_fault_edge": test_review3_fault_edge();
     "review3_hit_conflict": test_review3_hit_conflict();
     "review3_sram_conflict": test_review3_sram_conflict();
+    "review3_record_read": test_review3_record_read();
+    "review3_reset_store": test_review3_reset_store();
+    "review3_reset_rows": test_review3_reset_rows();
     default: known = 1'b0;
   endcase
 endtask
