@@ -36,6 +36,12 @@ FILES_l1d_review3_fault_edge = dv/l1d/fdsp_l1d_tb.f
 SEED_l1d_review3_fault_edge = 1
 ARGS_l1d_review3_fault_edge = +TEST=review3_fault_edge
 
+TESTS += l1d_review3_fault_pair
+TOP_l1d_review3_fault_pair = fdsp_l1d_tb
+FILES_l1d_review3_fault_pair = dv/l1d/fdsp_l1d_tb.f
+SEED_l1d_review3_fault_pair = 1
+ARGS_l1d_review3_fault_pair = +TEST=review3_fault_pair
+
 TESTS += l1d_review3_hit_conflict_s1
 TOP_l1d_review3_hit_conflict_s1 = fdsp_l1d_tb
 FILES_l1d_review3_hit_conflict_s1 = dv/l1d/fdsp_l1d_tb.f

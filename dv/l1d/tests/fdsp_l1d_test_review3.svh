@@ -488,6 +488,60 @@ task automatic test_review3_sram_conflict();
   conflict_draw("SRAM conflicts", 1'b1);
 endtask
 
+// Denied accesses of both ports granted in one cycle. Port B's access is cancelled in M1 and runs
+// again, so only port B may lose grant cycles, and its fault sets the overflow bit.
+task automatic fault_pair_case(string label, int index, bit stores);
+  longint t;
+  logic [31:0] denied[PORTS];
+  logic [63:0] expected_record;
+  denied[PORT_A] = sram_addr(2 * index);
+  denied[PORT_B] = sram_addr(2 * index + 1);
+  clear_faults(PORT_A);
+  drain();
+  idle(8);
+
+  @(negedge clk);
+  t = this_cycle() + 1;
+  $display("[%s] %s: denied %ss of A and B granted in cycle %0d", test_name, label,
+           stores ? "store" : "load", t);
+  for (int port = 0; port < PORTS; port++) begin
+    if (stores) store(port, denied[port], rng.next64());
+    else load(port, denied[port]);
+  end
+  drain();
+  expect_grant(PORT_A, t, stores, denied[PORT_A]);
+  expect_grant(PORT_B, t, stores, denied[PORT_B]);
+
+  // Port A holds nothing, so its grant stays high
+  for (longint at = t; at <= t + 6; at++)
+    directed_check(port_trace_at(at).gnt[PORT_A] === 1'b1,
+                   $sformatf("%s: port A grant is %b in cycle %0d with no access of A held", label,
+                             port_trace_at(at).gnt[PORT_A], at));
+  directed_check(port_trace_at(t + 1).fault === 1'b0 && port_trace_at(t + 2).fault === 1'b1,
+                 $sformatf("%s: l1d_fault %b%b in cycles %0d and %0d, expected 01", label,
+                           port_trace_at(t + 1).fault, port_trace_at(t + 2).fault, t + 1, t + 2));
+
+  // A's fault fills the record and B's sets overflow
+  expected_record = {20'b0, 4'd3, stores ? CAUSE_WRITE_DENIED : CAUSE_READ_DENIED, stores, 1'b0, 1'b1, 1'b1,
+                     denied[PORT_A][31:3], 3'b0};
+  @(negedge clk);
+  t = this_cycle() + 1;
+  read_faults(PORT_A);
+  drain();
+  expect_rdata(PORT_A, t, expected_record, {label, ", record"});
+  clear_record_checked(PORT_A);
+endtask
+
+task automatic test_review3_fault_pair();
+  set_port_rates(100, 100);
+
+  // Region 3 denies every access to the first 4 KB of the SRAM part
+  set_region(PORT_A, 3, RAM_BASE, RAM_BASE, 1'b1, 1'b0, 1'b0);
+  drain();
+  fault_pair_case("loads", 0, 1'b0);
+  fault_pair_case("stores", 1, 1'b1);
+endtask
+
 // Fault record read granted at an offset from the cycle in which a failed write's response ends.
 // The error is recorded at the end of the cycle after that, and a register read samples the
 // record in its M1, so only a read granted after the response's cycle sees the error.
@@ -678,6 +732,7 @@ task automatic run_review3_test(string name, output bit known);
     "review3_pair_posted": test_review3_pair_posted();
     "review3_pair_random": test_review3_pair_random();
     "review3_fault_edge": test_review3_fault_edge();
+    "review3_fault_pair": test_review3_fault_pair();
     "review3_hit_conflict": test_review3_hit_conflict();
     "review3_sram_conflict": test_review3_sram_conflict();
     "review3_record_read": test_review3_record_read();
