@@ -671,8 +671,10 @@ task automatic test_review3_reset_rows();
   logic [31:0] rows[$];
   logic [63:0] expected_values[$];
   longint first;
-  longint cycles[PORTS][$];
-  logic [63:0] values[PORTS][$];
+  longint cycles[$];
+  logic [63:0] values[$];
+  longint port_cycles[PORTS][$];
+  logic [63:0] port_values[PORTS][$];
   set_port_rates(100, 100);
   cache_on(SIZE_4K);
   set_index = 3;
@@ -707,19 +709,23 @@ task automatic test_review3_reset_rows();
   drain();
   expect_grant(PORT_A, first, 1'b0, rows[0]);
   expect_grant(PORT_B, first, 1'b0, rows[1]);
-  for (int port = 0; port < PORTS; port++) load_returns(port, first, this_cycle() - 1, cycles[port], values[port]);
+  for (int port = 0; port < PORTS; port++) begin
+    load_returns(port, first, this_cycle() - 1, cycles, values);
+    port_cycles[port] = cycles;
+    port_values[port] = values;
+  end
   foreach (rows[index]) begin
     int port;
     int position;
     port = index % 2;
     position = index / 2;
-    if (position >= values[port].size()) begin
+    if (position >= port_values[port].size()) begin
       directed_check(1'b0, $sformatf("no data for the load of %h", rows[index]));
       continue;
     end
-    directed_check(values[port][position] === expected_values[index],
+    directed_check(port_values[port][position] === expected_values[index],
                    $sformatf("row read %h in cycle %0d returned %h, the line held %h", rows[index],
-                             cycles[port][position], values[port][position], expected_values[index]));
+                             port_cycles[port][position], port_values[port][position], expected_values[index]));
   end
 endtask
 
