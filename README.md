@@ -283,7 +283,8 @@ ports. Its chapter of [doc/interface.rst](doc/interface.rst), "L1 data memory co
 `make lint`, `make elab` and `make test` cover the controller beside the cluster: lint runs on its
 shipped build (`rtl/fdsp_l1d.f`), with its checkers (`rtl/fdsp_l1d_checkers.f`) and with the RAM
 macros, and the elaboration check reads it whole. Its testbench is in `dv/l1d/`, with the test
-lists `dv/l1d/tests.mk`, `dv/l1d/tests_directed.mk` and `dv/l1d/tests_review2.mk`. A test is
+lists `dv/l1d/tests.mk`, `dv/l1d/tests_directed.mk`, `dv/l1d/tests_review2.mk` and
+`dv/l1d/tests_review3.mk`. A test is
 selected by `+TEST`, for example `make build/test/l1d_cache_4k_s1/sim.result`. The Verilator build
 of this testbench is compiled without C++ optimization, because every test is inlined into one
 function. `make model` checks the two protocol models with Rumur and needs the Debian package
@@ -301,11 +302,12 @@ beat of a read two cycles after the request and sent the beats back to back.
 | Both ports streaming loads and stores through the SRAM part, through cache hits and through both, under the claim rule | one access per port per cycle, no stall | 200 accesses per port in 200 cycles, 0 stall cycles, 0 low-grant cycles and every load back in two cycles, in all three streams | `make test` (`l1d_targets_stream`) |
 | Bank conflicts in the SRAM part | a conflict delays only the younger access, by one cycle | 16 isolated same-bank load pairs: 16 low-grant cycles, all on the younger port; banks walked in step: 1 conflict, 1 cycle | `make test` (`l1d_targets_conflict`) |
 | Bank conflict between two external store hits | a conflict delays only the younger access, by one cycle | missed: the next external load hits of both ports, which meet on no bank, return 2 cycles late, and port B's second load 3 | `make test` (`l1d_review2_conflict_external`) |
+| Bank conflicts of random cache hits of both ports, drawn to meet on bank pairs and sets | a conflict delays only the younger access, by one cycle, for the SRAM part and cache hits | missed: after 126 of 387 conflicts (seed 1), 125 of 401 (seed 2) and 134 of 380 (seed 3) the low-grant cycles of the two ports differ from the claim rule. The same draw in the SRAM part meets it after all 218 conflicts | `make test` (`l1d_review3_hit_conflict_s1` to `_s3`, `l1d_review3_sram_conflict_s1`) |
 | Miss penalty beyond the shared memory's latency | reported | 6 cycles for a clean miss, 7 with a dirty victim, 4 for an uncached load | `make test` (`l1d_targets_miss`) |
 | Cached loads of doubleword k on port A and k+4 on port B | reported | 63 conflicts in 68 cycles | `make test` (`l1d_review_28`) |
 | Protocol models | no error, deadlock or unreached cover point | messages: 47,866 states, liveness proved; pipeline: 2,570,312 states; each of the four deliberate faulty variants is caught | `make model` |
 | Controller mutants | every one killed, at most two waived | 28 rows: 24 killed, 2 proved equivalent (m139, m150), 2 waived (m124, m151) | `make mutants` |
-| Controller tests | every test passes | 66 tests, each in the simulator and in Verilator, all pass | `make test` |
+| Controller tests | every test passes | missed: 80 tests, each in the simulator and in Verilator, of which 76 pass and the four known failures `l1d_review3_hit_conflict_s1` to `_s3` and `l1d_review3_fault_pair` fail | `make test` |
 
 Not yet done for the controller: synthesis, layout and the equivalence check of its netlist,
 formal proofs, line and branch coverage and its cover points. Its constraints and layout
@@ -430,6 +432,11 @@ The controller's own known issues and the limits of its checks:
   only the younger access by one cycle. The delay comes from the cancellations that keep line
   state and the write queue in grant order, and the target holds for the SRAM part
   (`l1d_targets_conflict`). No change of the design was tried.
+- Random cache hits of both ports that meet on bank pairs and sets miss the same target after
+  about a third of their conflicts, where both grants can drop and a load of another bank pair
+  returns two cycles late (`l1d_review3_hit_conflict_s1` to `_s3`, listed in
+  `dv/known_failures.txt`). The same draw in the SRAM part meets the claim rule
+  (`l1d_review3_sram_conflict_s1`). No load data or request differs from the reference model.
 - Synthesis, layout, the equivalence check, formal proofs and coverage of the controller are not
   done. Two paths are not measured and are at risk: C0 from the request inputs through the age
   choice of eight claimants and the held entries' standing claims to the RAM pins, and the M1
@@ -441,13 +448,25 @@ The controller's own known issues and the limits of its checks:
 - The RAM wrapper holds its read data between reads with the macro models of `dv/macros/`, which
   are written here; the platform's own model does not promise it. No unit relies on the hold
   (mutant m151 is waived for this reason).
-- The controller testbench leaves these unchecked, and counts them where they occur: fault-record
-  reads while a write error may still be in flight, the bytes of a same-cycle load and store of
-  one doubleword (each byte may come from either order), SRAM stores granted in the last eight
-  cycles before a reset, and a load in the first cycle after a reset whose row was cache before
-  it. Load timing after a conflict, a cancellation or a stall, the cycle in which `l1d_fault`
-  rises and the stall of a full write buffer are checked in directed tests only, and a bus error
-  and a port fault at one edge are not tested.
+- The random tests leave these unchecked, and count them where they occur: fault-record reads
+  while a write error may still be in flight, SRAM stores granted in the last eight cycles before
+  a reset, and loads after a reset of rows that were cache before it. The reference model knows
+  neither the cycle in which an access reaches M1 nor what such a row held last, so these
+  outcomes are checked only in quiet directed cases: record reads granted from one cycle before to
+  two cycles after the end of a failed write's response (`l1d_review3_record_read`), a lone SRAM
+  store granted zero to four cycles before the first edge with `rst_n` low
+  (`l1d_review3_reset_store`), and both ways of one set read from the first cycle after a reset
+  (`l1d_review3_reset_rows`). Of these the specification leaves free only a store whose M1 ends
+  at the reset edge, where the test accepts either outcome. Load timing after a conflict, a
+  cancellation or a stall, the cycle in which `l1d_fault` rises and the stall of a full write
+  buffer are checked in directed tests only.
+- `l1d_review3_fault_edge` records a write error together with a denied access of port A or of
+  port B at one edge. Denied accesses of both ports granted in one cycle are never recorded at
+  one edge, because the younger one is cancelled in M1, so in that case the test checks only the
+  record that results.
+- Denied accesses of ports A and B granted in one cycle also drop port A's grant two cycles
+  later, although port A holds no access (`l1d_review3_fault_pair`, a known failure). The record
+  and `l1d_fault` are as specified, and only cycles are lost.
 - The protocol models were written alongside the ordering core, not before its RTL, and the rules
   they needed were added to the specification and checked against the RTL afterwards.
 - The protocol models stop at four accesses, leave out errors, protection, registers,
