@@ -40,7 +40,13 @@ foreach lef [lrange $lefs 1 end] {
 # Group the cells by module, still optimised across the borders, so that a flat netlist can name
 # each cell by the instance it came from
 set_keep_hierarchy -all -across
-read_rtl -top $setting(top) $sources
+set defines {}
+if {[info exists setting(defines)]} {
+  foreach name $setting(defines) {
+    lappend defines -define $name
+  }
+}
+read_rtl -top $setting(top) {*}$defines $sources
 
 # Keep every register in its own polarity so that the netlist can be proved equal to the RTL
 set_design_rules -same_polarity
@@ -93,6 +99,17 @@ proc group_points {kind patterns side} {
         set found [get_cells -quiet $pattern]
         if {[llength $found] == 0} {
           puts "unmatched: cell $pattern"
+        }
+        set points [concat $points $found]
+      }
+      return $points
+    }
+    pins {
+      set points {}
+      foreach pattern $patterns {
+        set found [get_pins -quiet $pattern]
+        if {[llength $found] == 0} {
+          puts "unmatched: pin $pattern"
         }
         set points [concat $points $found]
       }

@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 # Synthesis report summary
 
+import argparse
 import gzip
 import os
 import re
@@ -22,7 +23,7 @@ GROUP_RE = re.compile(r"^\s*\{(\w+) ")
 INSTANCE_RE = re.compile(r"^\s+(\w+)\s+\\?(\S+)\s+\($")
 LIB_CELL_RE = re.compile(r"^\s*cell\s*\(\s*\"?(\w+)\"?\s*\)", re.M)
 FLOP_RE = re.compile(r"^\s*ff\s*\(", re.M)
-FRONT_END = ("u_fetch", "u_expand", "u_dispatch")
+MEMORY_RE = re.compile(r"^\s*memory\s*\(", re.M)
 
 
 def fail(problems, text):
@@ -34,8 +35,9 @@ def plain(pin):
     return re.sub(r"\$_\w+?_(?=/)", "", pin)
 
 
-def flop_cells(lib_paths):
+def flop_and_macro_cells(lib_paths):
     flops = set()
+    macros = set()
     for path in lib_paths:
         opener = gzip.open if path.endswith(".gz") else open
         with opener(path, "rt") as lib:
@@ -45,11 +47,14 @@ def flop_cells(lib_paths):
             end = starts[index + 1][0] if index + 1 < len(starts) else len(text)
             if FLOP_RE.search(text, start, end):
                 flops.add(name)
-    return flops
+            if MEMORY_RE.search(text, start, end):
+                macros.add(name)
+    return flops, macros
 
 
-def count_by_instance(netlist_path, flops):
+def count_by_instance(netlist_path, flops, macros):
     counts = {}
+    macro_count = 0
     with open(netlist_path) as netlist:
         for line in netlist:
             match = INSTANCE_RE.match(line)
@@ -59,7 +64,8 @@ def count_by_instance(netlist_path, flops):
             unit = name.split(".", 1)[0] if "." in name else ""
             cells, registers = counts.get(unit, (0, 0))
             counts[unit] = (cells + 1, registers + (cell in flops))
-    return counts
+            macro_count += cell in macros
+    return counts, macro_count
 
 
 def split_sections(lines):
@@ -75,8 +81,22 @@ def split_sections(lines):
 
 
 def main():
-    log_path, groups_path, out_dir, netlist_path = sys.argv[1:5]
-    lib_paths = sys.argv[5:]
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--units", default="", help="instances to count, comma separated")
+    parser.add_argument("--units-label", default="units", help="name of their sum")
+    parser.add_argument("log_path")
+    parser.add_argument("groups_path")
+    parser.add_argument("out_dir")
+    parser.add_argument("netlist_path")
+    parser.add_argument("lib_paths", nargs="+")
+    args = parser.parse_args()
+    log_path = args.log_path
+    groups_path = args.groups_path
+    out_dir = args.out_dir
+    netlist_path = args.netlist_path
+    lib_paths = args.lib_paths
+    units = [unit for unit in args.units.split(",") if unit]
+    top = os.path.splitext(os.path.basename(netlist_path))[0]
     with open(log_path) as log:
         lines = [line.rstrip("\n") for line in log]
     with open(groups_path) as groups_file:
@@ -113,16 +133,16 @@ def main():
     if "end" not in sections:
         fail(problems, "the log ends before the last report")
 
-    # Count the cells and flops of the front end by instance name
-    flops = flop_cells(lib_paths)
+    # Count the cells, flops and macros of each unit by instance name
+    flops, macros = flop_and_macro_cells(lib_paths)
     if not flops:
         fail(problems, "the Liberty files name no flip-flop")
-    counts = count_by_instance(netlist_path, flops)
+    counts, macro_count = count_by_instance(netlist_path, flops, macros)
     total_cells = sum(cells for cells, _ in counts.values())
     total_flops = sum(registers for _, registers in counts.values())
     if "cells" in results and total_cells != int(results["cells"]):
         fail(problems, f"the netlist holds {total_cells} cells and the results count {int(results['cells'])}")
-    for unit in FRONT_END:
+    for unit in units:
         if unit not in counts:
             fail(problems, f"no cell of the netlist is named under {unit}")
 
@@ -161,18 +181,21 @@ def main():
     summary.append("hold is not timed in synthesis")
     summary.append("")
     summary.append(f"{'instance':<14} {'cells':>8} {'flops':>8}")
-    for unit in FRONT_END:
+    for unit in units:
         cells, registers = counts.get(unit, (0, 0))
         summary.append(f"{unit:<14} {cells:>8} {registers:>8}")
-    front_cells = sum(counts.get(unit, (0, 0))[0] for unit in FRONT_END)
-    front_flops = sum(counts.get(unit, (0, 0))[1] for unit in FRONT_END)
-    summary.append(f"{'front end':<14} {front_cells:>8} {front_flops:>8}")
-    summary.append(f"{'cluster':<14} {total_cells:>8} {total_flops:>8}")
+    if units:
+        unit_cells = sum(counts.get(unit, (0, 0))[0] for unit in units)
+        unit_flops = sum(counts.get(unit, (0, 0))[1] for unit in units)
+        summary.append(f"{args.units_label:<14} {unit_cells:>8} {unit_flops:>8}")
+    summary.append(f"{top:<14} {total_cells:>8} {total_flops:>8}")
+    if macros:
+        summary.append(f"macros {macro_count}, counted among the cells")
     summary.append("")
     summary.append("slack of each path group before repair")
-    summary.append(f"{'group':<14} {'slack ps':>9}  start -> end")
+    summary.append(f"{'group':<20} {'slack ps':>9}  start -> end")
     for name, slack, start, end in rows:
-        summary.append(f"{name:<14} {slack:>9.1f}  {start} -> {end}")
+        summary.append(f"{name:<20} {slack:>9.1f}  {start} -> {end}")
     with open(os.path.join(out_dir, "summary.txt"), "w") as summary_file:
         summary_file.write("\n".join(summary) + "\n")
     for line in summary:
