@@ -102,68 +102,125 @@ SLOW_LIBS := $(addprefix $(PLATFORM_DIR)/lib/NLDM/asap7sc7p5t_, SEQ_RVT_SS_nldm_
 SYNTH_LEFS := $(PLATFORM_DIR)/lef/asap7_tech_1x_201209.lef $(PLATFORM_DIR)/lef/asap7sc7p5t_28_R_1x_220121a.lef
 DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
+# Block settings: make synth and make pnr work on BLOCK, the cluster unless you name the controller
+BLOCK ?= $(TOP)
+BLOCK_LIST_fdsp_cluster := $(RTL_LIST)
+BLOCK_SDC_fdsp_cluster := $(SDC)
+BLOCK_GROUPS_fdsp_cluster := $(TIMING_GROUPS)
+BLOCK_UNITS_fdsp_cluster := u_fetch,u_expand,u_dispatch
+BLOCK_UNITS_LABEL_fdsp_cluster := front end
+BLOCK_BUILD_fdsp_cluster := $(BUILD)
+
+BLOCK_LIST_fdsp_l1d := $(L1D_LIST)
+BLOCK_SDC_fdsp_l1d := syn/fdsp_l1d.sdc
+BLOCK_GROUPS_fdsp_l1d := syn/fdsp_l1d_groups.tcl
+BLOCK_DEFINES_fdsp_l1d := $(L1D_MACRO_DEFINE)
+BLOCK_UNITS_fdsp_l1d := u_port_a,u_port_b,u_bank_arb,u_data,u_tags,u_miss,u_regs
+BLOCK_UNITS_LABEL_fdsp_l1d := units
+BLOCK_BUILD_fdsp_l1d := $(BUILD)/l1d
+
+# The macros' Liberty files are in ns and the cells' in ps, and synthesis takes its unit from the
+# first file it reads, so the macros come last
+L1D_MACRO_NAMES := fakeram_512x8 fakeram7_256x32
+BLOCK_MACRO_LIBS_fdsp_l1d := $(foreach macro,$(L1D_MACRO_NAMES),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+BLOCK_MACRO_LEFS_fdsp_l1d := $(foreach macro,$(L1D_MACRO_NAMES),$(PLATFORM_DIR)/lef/$(macro).lef)
+
+ifeq ($(BLOCK_LIST_$(BLOCK)),)
+$(error BLOCK must be fdsp_cluster or fdsp_l1d, not $(BLOCK))
+endif
+BLOCK_LIST := $(BLOCK_LIST_$(BLOCK))
+BLOCK_SDC := $(BLOCK_SDC_$(BLOCK))
+BLOCK_LIBS := $(SLOW_LIBS) $(BLOCK_MACRO_LIBS_$(BLOCK))
+SYNTH_DIR := $(BLOCK_BUILD_$(BLOCK))/synth
+
 synth:
-	$(call check_list,$(RTL_LIST))
-	@for file in $(SLOW_LIBS) $(SYNTH_LEFS); do \
+	$(call check_list,$(BLOCK_LIST))
+	@for file in $(BLOCK_LIBS) $(SYNTH_LEFS) $(BLOCK_MACRO_LEFS_$(BLOCK)); do \
 	  [ -f $$file ] || { echo "synth: $$file is missing, set FLOW_HOME"; exit 1; }; \
 	done
-	@mkdir -p $(BUILD)/synth
-	@echo "synth: $(TOP) at the slow corner with the clock of $(SDC), reports in $(BUILD)/synth"
-	@$(call SYNTH,$(TOP),$(RTL_LIST),$(SDC),$(TIMING_GROUPS),$(SLOW_LIBS),$(SYNTH_LEFS),$(DONT_USE),$(BUILD)/synth)
+	@mkdir -p $(SYNTH_DIR)
+	@echo "synth: $(BLOCK) at the slow corner with the clock of $(BLOCK_SDC), reports in $(SYNTH_DIR)"
+	@$(call SYNTH,$(BLOCK),$(BLOCK_LIST),$(BLOCK_SDC),$(BLOCK_GROUPS_$(BLOCK)),$(BLOCK_LIBS),$(SYNTH_LEFS) $(BLOCK_MACRO_LEFS_$(BLOCK)),$(DONT_USE),$(SYNTH_DIR),$(BLOCK_DEFINES_$(BLOCK)),$(BLOCK_UNITS_$(BLOCK)),$(BLOCK_UNITS_LABEL_$(BLOCK)))
 
 # Layout of the synthesized netlist with the stock flow, outside CI
-PNR_DIR := $(BUILD)/pnr
-PNR_CONFIG := pnr/config.mk
-PNR_RESULTS := $(PNR_DIR)/results/asap7/$(TOP)/base
+PNR_DIR_fdsp_cluster := $(BUILD)/pnr
+PNR_DIR_fdsp_l1d := $(BUILD)/l1d/pnr
+PNR_CONFIG_fdsp_cluster := pnr/config.mk
+PNR_CONFIG_fdsp_l1d := pnr/fdsp_l1d/config.mk
+PNR_DIR := $(PNR_DIR_$(BLOCK))
+PNR_CONFIG := $(PNR_CONFIG_$(BLOCK))
+PNR_RESULTS := $(PNR_DIR)/results/asap7/$(BLOCK)/base
 NUM_CORES ?= 4
-SYNTH_NETLIST := $(BUILD)/synth/$(TOP).v
-PNR_TEST_SEED := 1
-PNR_TEST_ARGS := +TEST=loop_kernel +seed=$(PNR_TEST_SEED)
-RTL_FILES := $(addprefix rtl/,$(shell grep -v -E '^\s*(-|//|\#|$$)' $(RTL_LIST)))
+SYNTH_NETLIST := $(SYNTH_DIR)/$(BLOCK).v
+RTL_FILES := $(addprefix rtl/,$(shell grep -v -E '^\s*(-|//|\#|$$)' $(BLOCK_LIST)))
+
+# Gate-level test of each block on its routed netlist
+PNR_TEST_fdsp_cluster := loop_kernel
+PNR_TEST_TOP_fdsp_cluster := fdsp_tb_top
+PNR_TEST_SEED_fdsp_cluster := 1
+PNR_TEST_ARGS_fdsp_cluster := +TEST=loop_kernel +seed=1
+PNR_TEST_fdsp_l1d := l1d_cache_4k_s1
+PNR_TEST_TOP_fdsp_l1d := fdsp_l1d_tb
+PNR_TEST_SEED_fdsp_l1d := $(SEED_l1d_cache_4k_s1)
+PNR_TEST_ARGS_fdsp_l1d := +seed=$(SEED_l1d_cache_4k_s1) $(ARGS_l1d_cache_4k_s1)
+PNR_TEST := $(PNR_TEST_$(BLOCK))
 
 pnr:
-	@[ -f $(SYNTH_NETLIST) ] && [ -d $(BUILD)/synth/stages ] || { echo "pnr: no netlist with stages in $(BUILD)/synth, run make synth"; exit 1; }
-	@for file in $(RTL_FILES) $(SDC); do \
-	  [ $$file -ot $(SYNTH_NETLIST) ] || { echo "pnr: $$file is newer than $(SYNTH_NETLIST), run make synth"; exit 1; }; \
+	@[ -f $(SYNTH_NETLIST) ] && [ -d $(SYNTH_DIR)/stages ] || { echo "pnr: no netlist with stages in $(SYNTH_DIR), run make synth BLOCK=$(BLOCK)"; exit 1; }
+	@for file in $(RTL_FILES) $(BLOCK_SDC); do \
+	  [ $$file -ot $(SYNTH_NETLIST) ] || { echo "pnr: $$file is newer than $(SYNTH_NETLIST), run make synth BLOCK=$(BLOCK)"; exit 1; }; \
 	done
 	@mkdir -p $(PNR_RESULTS)
-	@if ! cmp -s $(SYNTH_NETLIST) $(PNR_RESULTS)/1_2_yosys.v || ! cmp -s $(SDC) $(PNR_RESULTS)/1_2_yosys.sdc; then \
+	@if ! cmp -s $(SYNTH_NETLIST) $(PNR_RESULTS)/1_2_yosys.v || ! cmp -s $(BLOCK_SDC) $(PNR_RESULTS)/1_2_yosys.sdc; then \
 	  echo "pnr: new netlist, starting the layout from the floorplan"; \
 	  rm -rf $(PNR_DIR) && mkdir -p $(PNR_RESULTS) && \
-	  cp -p $(SYNTH_NETLIST) $(PNR_RESULTS)/1_2_yosys.v && cp -p $(SDC) $(PNR_RESULTS)/1_2_yosys.sdc; \
+	  cp -p $(SYNTH_NETLIST) $(PNR_RESULTS)/1_2_yosys.v && cp -p $(BLOCK_SDC) $(PNR_RESULTS)/1_2_yosys.sdc; \
 	fi
-	@echo "pnr: layout of $(TOP) on $(NUM_CORES) cores, log in $(PNR_DIR)/flow.log"
-	@$(call PNR_FLOW,$(PNR_DIR),$(PNR_CONFIG),$(NUM_CORES),$(PNR_DIR)/flow.log) || \
+	@echo "pnr: layout of $(BLOCK) on $(NUM_CORES) cores, log in $(PNR_DIR)/flow.log"
+	@$(call PNR_FLOW,$(PNR_DIR),$(PNR_CONFIG),$(NUM_CORES),$(PNR_DIR)/flow.log,$(BLOCK)) || \
 	  { tail -n 30 $(PNR_DIR)/flow.log; echo "pnr: the flow stopped, see $(PNR_DIR)/flow.log"; exit 1; }
 	@status=0; \
 	echo "pnr: reading the layout reports"; \
-	python3 pnr/pnr_report.py $(PNR_DIR) $(TOP) | tee $(PNR_DIR)/summary.txt; \
+	python3 pnr/pnr_report.py $(PNR_DIR) $(BLOCK) | tee $(PNR_DIR)/summary.txt; \
 	[ $${PIPESTATUS[0]} = 0 ] || status=1; \
 	echo "pnr: proving the routed netlist equal to the RTL"; \
 	mkdir -p $(PNR_DIR)/equiv; \
-	( $(call EQUIV_NETLIST,$(TOP),$(RTL_LIST),$(PNR_RESULTS)/6_final.v,$(SLOW_LIBS),$(BUILD)/synth/stages,$(PNR_DIR)/equiv,$(NUM_CORES)) ) \
+	( $(call EQUIV_NETLIST,$(BLOCK),$(BLOCK_LIST),$(PNR_RESULTS)/6_final.v,$(SLOW_LIBS),$(SYNTH_DIR)/stages,$(PNR_DIR)/equiv,$(NUM_CORES),$(BLOCK_DEFINES_$(BLOCK)),$(BLOCK_MACRO_LIBS_$(BLOCK))) ) \
 	  | tee -a $(PNR_DIR)/summary.txt; \
 	[ $${PIPESTATUS[0]} = 0 ] || status=1; \
-	echo "pnr: loop_kernel on the routed netlist from X"; \
-	$(MAKE) --no-print-directory $(PNR_DIR)/sim/result; \
-	echo "pnr: loop_kernel on the routed netlist: $$(cat $(PNR_DIR)/sim/result)" | tee -a $(PNR_DIR)/summary.txt; \
+	echo "pnr: $(PNR_TEST) on the routed netlist from X"; \
+	$(MAKE) --no-print-directory BLOCK=$(BLOCK) $(PNR_DIR)/sim/result; \
+	echo "pnr: $(PNR_TEST) on the routed netlist: $$(cat $(PNR_DIR)/sim/result)" | tee -a $(PNR_DIR)/summary.txt; \
 	[ "$$(cat $(PNR_DIR)/sim/result)" = pass ] || status=1; \
 	if [ $$status = 0 ]; then echo "pnr: passed"; else echo "pnr: FAILED, see $(PNR_DIR)/summary.txt"; fi; \
 	exit $$status
 
-# Gate-level run of the integer loop, with the routed netlist in place of the RTL file list
-$(PNR_DIR)/sim/netlist.f: dv/tb/fdsp_tb.f FORCE
+# Gate-level file lists: the routed netlist and the cell models in place of the RTL file list
+STDCELL_MODELS := $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+
+$(PNR_DIR_fdsp_cluster)/sim/netlist.f: dv/tb/fdsp_tb.f FORCE
 	@mkdir -p $(@D)
 	@{ echo "+define+FDSP_NETLIST"; \
-	  for model in $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v; do \
-	    echo "-v $$model"; done; \
-	  echo "$(abspath $(PNR_RESULTS))/6_final.v"; \
+	  for model in $(STDCELL_MODELS); do echo "-v $$model"; done; \
+	  echo "$(abspath $(PNR_DIR_fdsp_cluster))/results/asap7/fdsp_cluster/base/6_final.v"; \
 	  sed -E -e '/fdsp_cluster\.f|fdsp_checkers\.f|fdsp_monitor(_bind)?\.sv/d' \
 	    -e 's#^\+incdir\+#+incdir+$(CURDIR)/dv/tb/#' -e '/^[^+-]/s#^#$(CURDIR)/dv/tb/#' $<; \
 	} > $@
 
+# The controller's testbench imports its package, and the macro models stand in for the macros
+$(PNR_DIR_fdsp_l1d)/sim/netlist.f: dv/l1d/fdsp_l1d_tb.f FORCE
+	@mkdir -p $(@D)
+	@{ echo "+define+FDSP_NETLIST"; \
+	  for model in $(STDCELL_MODELS); do echo "-v $$model"; done; \
+	  for model in $$(grep -v -E '^\s*(-|//|#|$$)' $(L1D_MACRO_LIST)); do echo "$(CURDIR)/dv/macros/$$model"; done; \
+	  echo "$(CURDIR)/rtl/fdsp_l1d_pkg.sv"; \
+	  echo "$(abspath $(PNR_DIR_fdsp_l1d))/results/asap7/fdsp_l1d/base/6_final.v"; \
+	  sed -E -e '/fdsp_l1d\.f|fdsp_l1d_checkers\.f/d' \
+	    -e 's#^\+incdir\+#+incdir+$(CURDIR)/dv/l1d/#' -e '/^[^+-]/s#^#$(CURDIR)/dv/l1d/#' $<; \
+	} > $@
+
 $(PNR_DIR)/sim/result: $(PNR_DIR)/sim/netlist.f FORCE
-	@(cd $(@D) && timeout -k 10 3600 $(call SIM_NETLIST_RUN,$(abspath $<),fdsp_tb_top,$(PNR_TEST_SEED),$(PNR_TEST_ARGS))) \
+	@(cd $(@D) && timeout -k 10 3600 $(call SIM_NETLIST_RUN,$(abspath $<),$(PNR_TEST_TOP_$(BLOCK)),$(PNR_TEST_SEED_$(BLOCK)),$(PNR_TEST_ARGS_$(BLOCK)))) \
 	  > $(@D)/sim.log 2>&1; echo $$? > $(@D)/sim.rc
 	@$(call judge,$(@D)/sim,$(SIM_ERROR_RE)) > $@
 
