@@ -34,8 +34,9 @@ found in the reviews of the plan and what covers each. Software sees the control
 through [sw/fdsp_regs.h](sw/fdsp_regs.h).
 
 The repository also holds `fdsp_l1d`, the L1 data memory controller behind the cluster's two data
-ports. Its RTL, specification, testbench and protocol models are complete and tested, while its
-synthesis, layout, proofs and coverage are not yet done (see L1 data memory controller below).
+ports. Its RTL, specification, testbench and protocol models are complete and tested, and it has
+been synthesized and laid out with its RAM macros, while its proofs and coverage are not yet done
+(see L1 data memory controller below).
 
 ## Release 1.0
 
@@ -48,10 +49,12 @@ come from the last run of `.ci/run` on this repository as it now stands. No test
 or hang is known. Two seeds of `random_flow_irq` added since fail on the test's own minimum of
 interrupts and are listed in `dv/known_failures.txt`. Since the release the binary32 rounding
 helpers moved into the package. The elaborated cluster is the same netlist as the release's, as
-compared by hand after elaboration, and `make synth` and `make pnr` were not run again. The
-known issues at the end are one
-synthesis path group that misses the clock before repair, the throughput with random-wait
-program memory, and the limits of the checks.
+compared by hand after elaboration. The cluster's constraints have since given the data-port
+requests an output delay of 70% of the period, to match the controller's input delay. `make synth`
+was run once more with them (see Known issues), and `make pnr` of the cluster was not run again,
+so the cluster's synthesis and layout figures under Measured results are still the release's. The
+known issues at the end are the synthesis path groups that miss the clock before repair, the
+throughput with random-wait program memory, and the limits of the checks.
 
 ## Features
 
@@ -112,7 +115,10 @@ make lint elab kernels coverage formal mutants test
 Outside CI you can run `make synth`, which synthesizes the cluster at the slow corner and
 reports the worst path of each pipeline stage into `build/synth/`, with the cells and flops of
 the front end (`u_fetch`, `u_expand` and `u_dispatch`) beside those of the whole cluster. You can
-then run `make pnr`, which lays the cluster out (see Layout below).
+then run `make pnr`, which lays the cluster out (see Layout below). Both targets work on the block
+that `BLOCK` names, the cluster by default, so `make synth BLOCK=fdsp_l1d` and
+`make pnr BLOCK=fdsp_l1d` do the same for the controller, in `build/l1d/` (see Synthesis and
+layout of the controller below).
 
 `make stress` runs one cluster test over many seeds in Verilator or the simulator, for example
 `make -j2 stress STRESS_TEST=reset_placed STRESS_SEEDS="$(seq 100 199)" STRESS_ARGS=+RESETS=8`.
@@ -165,8 +171,10 @@ The flow uses four cores unless you give `NUM_CORES`, and its files are in `buil
 Setup is timed at the slow corner (WC, 0.63 V, 100 C) and hold at the fast corner (BC, 0.77 V,
 25 C), both with the RVT cells. The clock is 2,500 ps with 50 ps of uncertainty. Every input and
 output has a minimum delay of 0 and a maximum delay of 30% of the period. The exceptions are the
-data grants and `l1d_stall`, which come from flops in the memory and have 25%, and `boot_addr`,
-which is a static strap and has a false path. Hold is repaired with a margin of 15 ps
+data grants and `l1d_stall`, which come from flops in the memory and have 25%, the data-port
+requests (`dX_req`, `dX_we`, `dX_addr`, `dX_be` and `dX_wdata`), which have 70% because the
+controller decodes them to its RAMs in the same cycle, and `boot_addr`, which is a static strap
+and has a false path. Hold is repaired with a margin of 15 ps
 (`HOLD_SLACK_MARGIN`), because routed wires took an earlier layout repaired to zero below it.
 
 After the layout, `make pnr` runs three checks and fails if any of them fails:
@@ -291,6 +299,49 @@ function. `make model` checks the two protocol models with Rumur and needs the D
 controller's units, half of them in its control units, and two left the table because they do
 not build.
 
+### Synthesis and layout
+
+`make synth BLOCK=fdsp_l1d` synthesizes the controller at the slow corner with `FDSP_RAM_MACROS`
+defined, so the RAM wrapper maps each bank to eight `fakeram_512x8` byte-lane macros and each tag
+RAM to one `fakeram7_256x32`, 68 macros in all. The constraints are in `syn/fdsp_l1d.sdc` and the
+path groups in `syn/fdsp_l1d_groups.tcl`. The clock is the cluster's, 2,500 ps with 50 ps of
+uncertainty, and every port has a minimum delay of 0 and a maximum delay as follows:
+
+| Ports | Maximum delay | Reason |
+|---|---|---|
+| `dX_req`, `dX_we`, `dX_addr`, `dX_be`, `dX_wdata` (inputs) | 30% | driven from the cluster's flops, so C0 has the rest of the cycle |
+| `rst_n` and the shared-memory inputs | 30% | the cluster's default |
+| `dX_gnt`, `l1d_stall` (outputs) | 75% | they feed the cluster's stall tree, which has 25% |
+| `dX_rvalid`, `dX_rdata` (outputs) | 70% | the cluster's input delay on load data is 30% |
+| Shared-memory outputs, `l1d_fault` | 30% | the cluster's default |
+
+The macros are no registers to the timing reports, so the groups that start at their read data
+start at the macro cells. The groups are these:
+
+| Group | Paths |
+|---|---|
+| C0_request | request inputs to the RAM macros' enables and addresses |
+| C0_held | registers (held entries, M1 stores, the miss unit) to the RAM macros' inputs, except the byte lanes' write enables |
+| M1_write_enable | registers to the byte-lane macros' write enables |
+| M1_tag_write_enable | tag macros' read data (tag compare) to the byte-lane macros' enables and write enables |
+| M1_tag_load_data, M1_bank_load_data | tag and bank macros' read data to the load data registers |
+| M1_load_data | registers (protection compare, registers, held state) to the load data and valid registers |
+| M1_tag_state | tag macros' read data to any register |
+| shared_memory | shared-memory inputs to registers |
+| miss | registers to the miss unit, write queue included |
+| reset, inputs, outputs | `rst_n` and the request inputs to registers, registers to outputs |
+
+`make pnr BLOCK=fdsp_l1d` lays the controller out whole, with its 68 macros, in the stock flow
+with the settings of `pnr/fdsp_l1d/config.mk`: the macros' LEF and Liberty files, a halo of 2 um
+around each macro, 40% core utilization, and the cluster's corners and hold margin. It then runs
+the same three checks as for the cluster. The equivalence checker keeps the macros as cells on
+both sides and compares them at their pins. The gate-level test is `l1d_cache_4k_s1`, run on the
+routed netlist with the ASAP7 cell models and the macro models of `dv/macros/`, from unknown
+values. The testbench is compiled with `FDSP_NETLIST`, which leaves out the bound checkers and
+fails the test in any cycle after reset in which a grant, `l1d_stall`, `dX_rvalid`,
+`sm_req_valid`, `sm_rsp_ready` or `l1d_fault` is unknown. On four cores of a shared machine,
+synthesis took about 3 minutes, the layout about 11 and the equivalence proof about 4.
+
 ### Measured results of the controller
 
 Every figure names the make target that measured it. The shared-memory model answered the first
@@ -306,10 +357,16 @@ beat of a read two cycles after the request and sent the beats back to back.
 | Protocol models | no error, deadlock or unreached cover point | messages: 47,866 states, liveness proved; pipeline: 2,570,312 states; each of the four deliberate faulty variants is caught | `make model` |
 | Controller mutants | every one killed, at most two waived | 28 rows: 24 killed, 2 proved equivalent (m139, m150), 2 waived (m124, m151) | `make mutants` |
 | Controller tests | every test passes | 66 tests, each in the simulator and in Verilator, all pass | `make test` |
+| Synthesis, ASAP7 RVT, slow corner, 2.5 ns, with the macros | no negative setup slack | +2.0 ps by the synthesis tool's layout estimate; with ideal clocks before buffering six path groups are negative (see below); 36,976 cells of which 68 are macros, 5,137 flops, 17,301 um2 with the macros | `make synth BLOCK=fdsp_l1d` |
+| Path groups before repair | no negative slack | C0_request -257.3, C0_held -316.7, M1_write_enable -288.5, M1_tag_write_enable +360.4, M1_tag_load_data +374.1, M1_bank_load_data +1913.0, M1_load_data -318.7, M1_tag_state +277.7, shared_memory +338.5, miss -332.8, reset +892.4, inputs -337.8, outputs +476.7 (ps) | `make synth BLOCK=fdsp_l1d` |
+| Layout, setup, 2.5 ns | no negative setup slack | worst +27.3 ps at WC, +317.9 ps at BC, total negative slack 0 | `make pnr BLOCK=fdsp_l1d` |
+| Layout, hold | no negative hold slack | worst +8.9 ps at BC, +42.3 ps at WC, total negative slack 0 | `make pnr BLOCK=fdsp_l1d` |
+| Layout, routing | every net routed, no DRC violation | 0 unrouted nets, 0 routing DRC violations | `make pnr BLOCK=fdsp_l1d` |
+| Layout, size | none | core 43,820 um2, cell area 19,915 um2 with the macros, utilization 45.5%, 62,949 cells without fill and taps of which 68 are macros, 5,205 registers (5,137 flops and the 68 macros), 0 latches | `make pnr BLOCK=fdsp_l1d` |
+| Routed netlist against the RTL | proved equal, macros compared at their pins | equivalent (mode replace, registers free, 68 macros compared at their pins) | `make pnr BLOCK=fdsp_l1d` |
+| Routed netlist from X, `l1d_cache_4k_s1` | passes, every control output known after reset | passes (25,598 cycles, 3,380 loads and 3,103 shared-memory requests checked), no cycle with an unknown control output | `make pnr BLOCK=fdsp_l1d` |
 
-Not yet done for the controller: synthesis, layout and the equivalence check of its netlist,
-formal proofs, line and branch coverage and its cover points. Its constraints and layout
-settings are not written yet, so none of its timing is measured.
+Not yet done for the controller: formal proofs, line and branch coverage and its cover points.
 
 ## Known issues
 
@@ -326,6 +383,12 @@ its reason.
 - Normal binary32 products of .M are rounded in E4 and not in E3 with a compound adder as the
   plan suggests, because the failing E4 path was the subnormal case, which stays in E4 either
   way.
+- `make synth` of the cluster was run once more after its data-port requests got their 70% output
+  delay, on the RTL as it now stands: the layout estimate meets the clock with +9.0 ps and the
+  outputs group with +589.6 ps (210,929 cells, 21,355 flops, 28,228 um2). Before repair five groups
+  were negative in that run: fetch_PG_PX -52.7, DP -18.4, E1_integer -172.4, E1_address -1.0 and
+  E3_E4_M -257.8 ps, against E3_E4_M alone in the release's run. `make pnr` of the cluster was not
+  run with the new constraints.
 - Hold at the fast corner is met with +10.9 ps (`make pnr`), less than the 15 ps margin that hold
   repair aims at, because routing adds delay after the repair. An earlier layout without a
   margin missed hold there by 1.37 ps.
@@ -430,10 +493,25 @@ The controller's own known issues and the limits of its checks:
   only the younger access by one cycle. The delay comes from the cancellations that keep line
   state and the write queue in grant order, and the target holds for the SRAM part
   (`l1d_targets_conflict`). No change of the design was tried.
-- Synthesis, layout, the equivalence check, formal proofs and coverage of the controller are not
-  done. Two paths are not measured and are at risk: C0 from the request inputs through the age
-  choice of eight claimants and the held entries' standing claims to the RAM pins, and the M1
-  store write enable, which depends on the other port's miss decision in the same cycle.
+- Formal proofs and coverage of the controller are not done.
+- Six of the controller's path groups miss the clock before repair (`make synth BLOCK=fdsp_l1d`):
+  C0_request -257.3, C0_held -316.7, M1_write_enable -288.5, M1_load_data -318.7, miss -332.8 and
+  inputs -337.8 ps. The worst path runs from a field of port B's held entry through the age
+  choice, the M1 cancel and blocking-operation choice and the store write decision to a bank's
+  chip enable, about 55 cells deep. The synthesis tool's layout estimate meets the clock with only
+  +2.0 ps, and the layout met setup with +27.3 ps at WC (`make pnr BLOCK=fdsp_l1d`), so the RTL was
+  not changed. The C0 path and the M1 store write enable that were marked at risk before synthesis
+  are among these groups.
+- Hold at the fast corner is met with +8.9 ps (`make pnr BLOCK=fdsp_l1d`), less than the 15 ps
+  margin that hold repair aims at, as for the cluster. Before routing, hold repair at the clock
+  tree step stopped at its buffer limit with hold still missed, and the repair after global
+  routing closed it.
+- The clock tree of the controller's layout reaches the macros earlier than the registers: the
+  clock tree step reports latencies of 87 to 351 ps and a skew of 263 ps, and the skew report after
+  global routing pairs a register at 349.6 ps with a tag macro at 83.3 ps. Paths from registers
+  into the RAM pins lose this skew, and setup was met with it.
+- The layout's register count of the controller (5,205) includes the 68 macros, which the timing
+  tool counts as edge-triggered registers.
 - The grant sequence number is 4 bits wide. The bank scheduling checker asserts in every test that
   no access in flight is 8 or more grant cycles old, which is not proved. That the held entries'
   standing claims can never hold back a store that a pending blocking operation waits for is
