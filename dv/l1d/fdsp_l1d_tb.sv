@@ -268,6 +268,23 @@ module fdsp_l1d_tb;
     for (int port = 0; port < PORTS; port++) expected[port].delete();
   endfunction
 
+`ifdef FDSP_NETLIST
+  // Count cycles with an unknown control output once reset has been released
+  // A netlist has no internal names, so the checkers are not bound, and the shared-memory
+  // handshakes are checked here beside the outputs that the port checks already watch.
+  int unknown_outputs = 0;
+  always @(posedge clk) begin
+    if (released && rst_n === 1'b1 && $isunknown({da_gnt, db_gnt, l1d_stall, da_rvalid, db_rvalid,
+                                                   sm_req_valid, sm_rsp_ready, l1d_fault})) begin
+      unknown_outputs++;
+      if (unknown_outputs <= REPORT_LIMIT)
+        $error("%s: unknown control output at cycle %0d: grants %b%b stall %b rvalid %b%b sm_req_valid %b sm_rsp_ready %b fault %b",
+               test_name, cycle, da_gnt, db_gnt, l1d_stall, da_rvalid, db_rvalid, sm_req_valid,
+               sm_rsp_ready, l1d_fault);
+    end
+  end
+`endif
+
   // Observe the ports at every edge
   always @(posedge clk) begin
     access_t granted[$];
@@ -649,6 +666,15 @@ module fdsp_l1d_tb;
              test_name, load_checks, fast_loads, slow_loads, prompt_checks, request_checks,
              other_checks);
     errors += u_shm.errors;
+`ifdef FDSP_NETLIST
+    $display("[%s] netlist run: %0d cycles with an unknown control output", test_name,
+             unknown_outputs);
+    if (!released) begin
+      $error("%s: reset was never released", test_name);
+      errors++;
+    end
+    errors += unknown_outputs;
+`endif
     if (load_checks + request_checks == 0) begin
       $error("%s: no check ran", test_name);
       errors++;
