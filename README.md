@@ -51,8 +51,8 @@ interrupts and are listed in `dv/known_failures.txt`. Since the release the bina
 helpers moved into the package. The elaborated cluster is the same netlist as the release's, as
 compared by hand after elaboration. The cluster's constraints have since given the data-port
 requests an output delay of 70% of the period, to match the controller's input delay. `make synth`
-was run once more with them (see Known issues), and `make pnr` of the cluster was not run again,
-so the cluster's synthesis and layout figures under Measured results are still the release's. The
+and `make pnr` were run once more with them (see Layout), while the cluster's synthesis and layout
+figures under Measured results are still the release's. The
 known issues at the end are the synthesis path groups that miss the clock before repair, the
 throughput with random-wait program memory, and the limits of the checks.
 
@@ -197,6 +197,15 @@ After the layout, `make pnr` runs three checks and fails if any of them fails:
 other work, `make synth` took about 5 minutes, the layout about 23 and the equivalence proof
 about 6.
 
+After the data-port requests got their 70% output delay, `make synth` and `make pnr` were run
+again on the RTL as it now stands. Synthesis met the clock by its layout estimate with +9.0 ps and
+the outputs group with +589.6 ps, and five path groups were negative before repair (see Known
+issues). The layout met setup with +7.7 ps at WC and hold with +8.3 ps at BC, with 0 unrouted
+nets, 0 routing DRC violations, 283,096 cells without fill and taps and 61.0% utilization. The
+routed netlist was proved equal to the RTL, and `loop_kernel` passed on it with no cycle with an
+unknown control output. The table below still gives the release's figures. On a heavily loaded
+machine that synthesis took about 10 minutes with four threads and `make pnr` about 36.
+
 ## Measured results
 
 Every figure below names the make target that measured it. Kernel figures are with zero-wait
@@ -340,7 +349,8 @@ routed netlist with the ASAP7 cell models and the macro models of `dv/macros/`, 
 values. The testbench is compiled with `FDSP_NETLIST`, which leaves out the bound checkers and
 fails the test in any cycle after reset in which a grant, `l1d_stall`, `dX_rvalid`,
 `sm_req_valid`, `sm_rsp_ready` or `l1d_fault` is unknown. On four cores of a shared machine,
-synthesis took about 3 minutes, the layout about 11 and the equivalence proof about 4.
+synthesis took about 3 minutes (13 when the machine was heavily loaded), the layout about 11 and
+the equivalence proof about 4.
 
 ### Measured results of the controller
 
@@ -387,8 +397,8 @@ its reason.
   delay, on the RTL as it now stands: the layout estimate meets the clock with +9.0 ps and the
   outputs group with +589.6 ps (210,929 cells, 21,355 flops, 28,228 um2). Before repair five groups
   were negative in that run: fetch_PG_PX -52.7, DP -18.4, E1_integer -172.4, E1_address -1.0 and
-  E3_E4_M -257.8 ps, against E3_E4_M alone in the release's run. `make pnr` of the cluster was not
-  run with the new constraints.
+  E3_E4_M -257.8 ps, against E3_E4_M alone in the release's run. The layout of that netlist met
+  setup with +7.7 ps at WC and hold with +8.3 ps at BC (`make pnr`).
 - Hold at the fast corner is met with +10.9 ps (`make pnr`), less than the 15 ps margin that hold
   repair aims at, because routing adds delay after the repair. An earlier layout without a
   margin missed hold there by 1.37 ps.
