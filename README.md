@@ -367,7 +367,7 @@ beat of a read two cycles after the request and sent the beats back to back.
 | Protocol models | no error, deadlock or unreached cover point | messages: 47,866 states, liveness proved; pipeline: 2,570,312 states; each of the four deliberate faulty variants is caught | `make model` |
 | Controller mutants | every one killed, at most two waived | 28 rows: 24 killed, 2 proved equivalent (m139, m150), 2 waived (m124, m151) | `make mutants` |
 | Controller tests | every test passes | 66 tests, each in the simulator and in Verilator, all pass | `make test` |
-| Synthesis, ASAP7 RVT, slow corner, 2.5 ns, with the macros | no negative setup slack | +2.0 ps by the synthesis tool's layout estimate; with ideal clocks before buffering six path groups are negative (see below); 36,976 cells of which 68 are macros, 5,137 flops, 17,301 um2 with the macros | `make synth BLOCK=fdsp_l1d` |
+| Synthesis, ASAP7 RVT, slow corner, 2.5 ns, with the macros | no negative setup slack | +2.0 ps by the synthesis tool's layout estimate; with ideal clocks before buffering six path groups are negative (see below); 36,976 cells of which 68 are macros, 5,137 flops, 17,301 um2 of which 12,384 um2 are the macros by their Liberty area | `make synth BLOCK=fdsp_l1d` |
 | Path groups before repair | no negative slack | C0_request -257.3, C0_held -316.7, M1_write_enable -288.5, M1_tag_write_enable +360.4, M1_tag_load_data +374.1, M1_bank_load_data +1913.0, M1_load_data -318.7, M1_tag_state +277.7, shared_memory +338.5, miss -332.8, reset +892.4, inputs -337.8, outputs +476.7 (ps) | `make synth BLOCK=fdsp_l1d` |
 | Layout, setup, 2.5 ns | no negative setup slack | worst +27.3 ps at WC, +317.9 ps at BC, total negative slack 0 | `make pnr BLOCK=fdsp_l1d` |
 | Layout, hold | no negative hold slack | worst +8.9 ps at BC, +42.3 ps at WC, total negative slack 0 | `make pnr BLOCK=fdsp_l1d` |
