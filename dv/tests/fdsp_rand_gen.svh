@@ -5,8 +5,11 @@ class fdsp_rand_gen;
   localparam int WRITABLE = 20;
   localparam int BASE_FIRST = 20;
   localparam int OFFSET_REGISTER = 24;
-  localparam bit [31:0] WINDOW = 32'h0000_3000;
   localparam int WINDOW_BYTES = 4096;
+
+  // Start of the data window. A testbench with another memory map moves it before the
+  // generator is created.
+  static bit [31:0] window = 32'h0000_3000;
 
   fdsp_rng rng;
   fdsp_prog prog;
@@ -117,8 +120,8 @@ class fdsp_rand_gen;
     rng = random;
     prog = builder;
     prefix = label_prefix;
-    base_value[0] = '{WINDOW + 32'h100, WINDOW + 32'h103, WINDOW + 32'h400, WINDOW + 32'h406};
-    base_value[1] = '{WINDOW + 32'h300, WINDOW + 32'h301, WINDOW + 32'h400, WINDOW + 32'h605};
+    base_value[0] = '{window + 32'h100, window + 32'h103, window + 32'h400, window + 32'h406};
+    base_value[1] = '{window + 32'h300, window + 32'h301, window + 32'h400, window + 32'h605};
     take_plusargs();
   endfunction
 
@@ -139,7 +142,7 @@ class fdsp_rand_gen;
   // Set up the base and offset registers and fill the window
   function void setup(fdsp_test test);
     for (int index = 0; index < WINDOW_BYTES / 4; index++)
-    test.data.write32(WINDOW + 4 * index, rng.next());
+    test.data.write32(window + 4 * index, rng.next());
     for (int base = 0; base < 4; base++)
     test.constant_pair(BASE_FIRST + base, base_value[0][base], BASE_FIRST + base,
                        base_value[1][base]);
@@ -581,8 +584,8 @@ class fdsp_rand_gen;
   function void setup_circular(fdsp_test test);
     if (free_branches) $fatal(1, "fdsp_rand_gen: free branch targets do not support circular accesses");
     for (int slot = 0; slot < 4; slot++) begin
-      circular_base[0][slot] = WINDOW + 32'(rng.range(512, WINDOW_BYTES - 512));
-      circular_base[1][slot] = WINDOW + 32'(rng.range(512, WINDOW_BYTES - 512));
+      circular_base[0][slot] = window + 32'(rng.range(512, WINDOW_BYTES - 512));
+      circular_base[1][slot] = window + 32'(rng.range(512, WINDOW_BYTES - 512));
       test.constant_pair(CIRCULAR_FIRST + slot, circular_base[0][slot], CIRCULAR_FIRST + slot,
                          circular_base[1][slot]);
     end

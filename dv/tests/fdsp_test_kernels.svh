@@ -162,6 +162,11 @@ class fdsp_kernel_test extends fdsp_test;
   // Loop counter, B2
   localparam int R_LOOP_COUNT = 2;
 
+  // Added to every data address, and to the addresses of the first, second and third array. A
+  // testbench with another memory map moves the data before the test is built.
+  static bit [31:0] data_base = 32'h0;
+  static bit [31:0] array_offset[3] = '{32'h0, 32'h0, 32'h0};
+
   function new(string test_name, int unsigned test_seed);
     super.new(test_name, test_seed);
     fetch_profile = WAIT_ZERO;
@@ -259,6 +264,11 @@ class fdsp_kernel_test extends fdsp_test;
           name, kernel);
       return 0;
     end
+    if (data_profile != WAIT_ZERO) begin
+      $display("[%s] KERNEL %s: data memory with waits, figure reported and not held to the requirement",
+               name, kernel);
+      return 0;
+    end
     if (figure < required) begin
       $error("%s: %s reaches %.3f %s, below the requirement of %.3f", name, kernel, figure,
              unit_name, required);
@@ -325,10 +335,10 @@ class fir_kernel_test extends fdsp_kernel_test;
     read_hex("fir_y.hex", expected);
     if (taps.size() != TAPS || samples.size() != OUTPUTS + TAPS || expected.size() != OUTPUTS)
       $fatal(1, "%s: data files have the wrong length", name);
-    foreach (taps[k]) data.write16(C_ADDR + 2 * k, taps[k][15:0]);
-    foreach (samples[m]) data.write16(X_ADDR + 2 * m, samples[m][15:0]);
+    foreach (taps[k]) data.write16(data_base + array_offset[0] + C_ADDR + 2 * k, taps[k][15:0]);
+    foreach (samples[m]) data.write16(data_base + array_offset[1] + X_ADDR + 2 * m, samples[m][15:0]);
     for (int n = 0; n < OUTPUTS; n += 4) begin
-      expect_memory($sformatf("y[%0d..%0d]", n, n + 3), Y_ADDR + 2 * n, {
+      expect_memory($sformatf("y[%0d..%0d]", n, n + 3), data_base + array_offset[2] + Y_ADDR + 2 * n, {
                     expected[n+3][15:0], expected[n+2][15:0], expected[n+1][15:0], expected[n][15:0]
                     });
     end
@@ -385,9 +395,9 @@ class fir_kernel_test extends fdsp_kernel_test;
 
     // Program
     prologue();
-    constant_pair(R_IN_A, X_ADDR, R_IN_B, X_ADDR + 64);
-    constant_pair(R_OUT, Y_ADDR, R_ACC0, C_ADDR + 64);
-    constant_pair(R_ACC0, C_ADDR, R_TEMP, MARK_ADDR);
+    constant_pair(R_IN_A, data_base + array_offset[1] + X_ADDR, R_IN_B, data_base + array_offset[1] + X_ADDR + 64);
+    constant_pair(R_OUT, data_base + array_offset[2] + Y_ADDR, R_ACC0, data_base + array_offset[0] + C_ADDR + 64);
+    constant_pair(R_ACC0, data_base + array_offset[0] + C_ADDR, R_TEMP, MARK_ADDR);
     for (int t = 0; t < 8; t++)
     void'(prog.pkt(
         ld(
@@ -501,10 +511,10 @@ class matvec_kernel_test extends fdsp_kernel_test;
     read_hex("matvec_y.hex", expected);
     if (blocks.size() != 16 || vectors.size() != 4 * VECTORS || expected.size() != 4 * VECTORS)
       $fatal(1, "%s: data files have the wrong length", name);
-    foreach (blocks[i]) data.write32(M_ADDR + 4 * i, blocks[i]);
-    foreach (vectors[i]) data.write32(V_ADDR + 4 * i, vectors[i]);
+    foreach (blocks[i]) data.write32(data_base + array_offset[0] + M_ADDR + 4 * i, blocks[i]);
+    foreach (vectors[i]) data.write32(data_base + array_offset[1] + V_ADDR + 4 * i, vectors[i]);
     for (int i = 0; i < 4 * VECTORS; i += 2)
-    expect_memory($sformatf("y[%0d][%0d..%0d]", i / 4, i % 4, i % 4 + 1), Y_ADDR + 4 * i, {
+    expect_memory($sformatf("y[%0d][%0d..%0d]", i / 4, i % 4, i % 4 + 1), data_base + array_offset[2] + Y_ADDR + 4 * i, {
                   expected[i+1], expected[i]});
 
     // Two products per side and vector, then round and store
@@ -527,9 +537,9 @@ class matvec_kernel_test extends fdsp_kernel_test;
 
     // Program
     prologue();
-    constant_pair(R_IN_POINTER, V_ADDR, R_IN_POINTER, V_ADDR + 8);
-    constant_pair(R_OUT_POINTER, Y_ADDR, R_OUT_POINTER, Y_ADDR + 8);
-    constant_pair(R_ACC, M_ADDR, R_ACC, M_ADDR + 32);
+    constant_pair(R_IN_POINTER, data_base + array_offset[1] + V_ADDR, R_IN_POINTER, data_base + array_offset[1] + V_ADDR + 8);
+    constant_pair(R_OUT_POINTER, data_base + array_offset[2] + Y_ADDR, R_OUT_POINTER, data_base + array_offset[2] + Y_ADDR + 8);
+    constant_pair(R_ACC, data_base + array_offset[0] + M_ADDR, R_ACC, data_base + array_offset[0] + M_ADDR + 32);
     constant_pair(1, 0, 0, MARK_ADDR);
     for (int i = 0; i < 4; i++)
     void'(prog.pkt(
@@ -626,10 +636,10 @@ class cfir_kernel_test extends fdsp_kernel_test;
     if (taps.size() != 2 * TAPS || samples.size() != 2 * (OUTPUTS + TAPS) ||
         expected.size() != 2 * OUTPUTS)
       $fatal(1, "%s: data files have the wrong length", name);
-    foreach (taps[i]) data.write32(H_ADDR + 4 * i, taps[i]);
-    foreach (samples[i]) data.write32(X_ADDR + 4 * i, samples[i]);
+    foreach (taps[i]) data.write32(data_base + array_offset[0] + H_ADDR + 4 * i, taps[i]);
+    foreach (samples[i]) data.write32(data_base + array_offset[1] + X_ADDR + 4 * i, samples[i]);
     for (int n = 0; n < OUTPUTS; n++)
-    expect_memory($sformatf("y[%0d]", n), Y_ADDR + 8 * n, {expected[2*n+1], expected[2*n]});
+    expect_memory($sformatf("y[%0d]", n), data_base + array_offset[2] + Y_ADDR + 8 * n, {expected[2*n+1], expected[2*n]});
 
     // Stores first: each sum is stored in the cycle it lands
     schedule = new("cfir");
@@ -699,9 +709,9 @@ class cfir_kernel_test extends fdsp_kernel_test;
 
     // Program
     prologue();
-    constant_pair(R_H_POINTER, H_ADDR, R_H_POINTER, H_ADDR);
-    constant_pair(R_X_POINTER, X_ADDR + 8 * 26, R_X_POINTER, X_ADDR + 8 * 30);
-    constant_pair(R_OUT_POINTER, Y_ADDR, R_OUT_POINTER, Y_ADDR + 32);
+    constant_pair(R_H_POINTER, data_base + array_offset[0] + H_ADDR, R_H_POINTER, data_base + array_offset[0] + H_ADDR);
+    constant_pair(R_X_POINTER, data_base + array_offset[1] + X_ADDR + 8 * 26, R_X_POINTER, data_base + array_offset[1] + X_ADDR + 8 * 30);
+    constant_pair(R_OUT_POINTER, data_base + array_offset[2] + Y_ADDR, R_OUT_POINTER, data_base + array_offset[2] + Y_ADDR + 32);
     constant_pair(R_BACK, -26, R_BACK, -26);
     constant_pair(1, 0, 0, MARK_ADDR);
     constant(U_S2, 2, AMR_TAPS);
