@@ -36,6 +36,7 @@ include dv/tests.mk
 include dv/l1d/tests.mk
 include dv/l1d/tests_directed.mk
 include dv/l1d/tests_review2.mk
+include dv/sys/tests.mk
 
 .PHONY: all lint elab synth pnr test mutants model clean FORCE
 .DELETE_ON_ERROR:
@@ -202,7 +203,7 @@ VERILATOR_KEYS := $(sort $(foreach test,$(TESTS),$(if $(call test_unset,$(test))
 $(foreach key,$(VERILATOR_KEYS),$(eval $(call verilator_build,$(key),$(call vl_first_test,$(key)))))
 
 # Start the slowest builds first: the cluster and controller testbenches, then the fetch unit
-VERILATOR_SLOW_TOPS := fdsp_tb_top fdsp_l1d_tb fdsp_fe_tb
+VERILATOR_SLOW_TOPS := fdsp_sys_tb fdsp_tb_top fdsp_l1d_tb fdsp_fe_tb
 vl_keys_of = $(filter $(1)+%,$(VERILATOR_KEYS))
 VERILATOR_ORDER := $(foreach top,$(VERILATOR_SLOW_TOPS),$(call vl_keys_of,$(top))) \
   $(filter-out $(foreach top,$(VERILATOR_SLOW_TOPS),$(call vl_keys_of,$(top))),$(VERILATOR_KEYS))
