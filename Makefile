@@ -293,6 +293,7 @@ clean:
 
 # Kernel throughput targets, outside make test
 include dv/kernels.mk
+include dv/sys/kernels.mk
 
 # Long random runs, outside make test
 include dv/stress.mk
