@@ -256,7 +256,7 @@ module fdsp_sys_tb;
       fdsp_check::model.dmem.write32(REG_BASE + REG_FAULT_INFO, record.fault_info);
       faults_recorded++;
     end
-    if (we && {addr, 3'b0} == REG_BASE + REG_FAULT_CLEAR - 4 && be[7:4] != 0)
+    if (we && {addr, 3'b0} == ((REG_BASE + REG_FAULT_CLEAR) & ~32'h7) && be[7:4] != 0)
       fdsp_check::model.dmem.write32(REG_BASE + REG_FAULT_INFO,
                                      fdsp_check::model.dmem.read32(REG_BASE + REG_FAULT_INFO) & ~32'h3);
   endfunction
@@ -383,15 +383,53 @@ module fdsp_sys_tb;
     end
   end
 
+  // Edges at which two first claims meet on one bank, by the claim rule of the controller: a
+  // load claims at the end of its grant cycle and a store one cycle later, in the SRAM part
+  // bank offset[5:3] and at a cacheable external address banks k and k XOR 4. Claims of
+  // accesses that wait are left out, so the count is a lower bound of the bank conflicts.
+  longint unsigned claim_meetings = 0;
+  bit [7:0] store_claims[2] = '{8'h0, 8'h0};
+
+  function automatic bit [7:0] claims_of(logic [31:3] addr);
+    bit [31:0] byte_addr = {addr, 3'b0};
+    bit [2:0] bank = byte_addr[5:3];
+    if (in_ram_window(byte_addr) && byte_addr - RAM_BASE < sram_limit()) return 8'(1) << bank;
+    if (!in_ram_window(byte_addr) && !in_register_window(byte_addr) &&
+        fdsp_sys_setup::cache_size != 0 && int'(byte_addr[31:24]) == fdsp_sys_setup::cached_region)
+      return (8'(1) << bank) | (8'(1) << (bank ^ 3'd4));
+    return 8'h0;
+  endfunction
+
+  always @(posedge clk) begin
+    bit [7:0] claims_a, claims_b;
+    if (!cluster_rst_n || tb_owns) store_claims = '{8'h0, 8'h0};
+    else begin
+      claims_a = store_claims[0];
+      claims_b = store_claims[1];
+      store_claims = '{8'h0, 8'h0};
+      if (da_req && da_gnt) begin
+        if (da_we) store_claims[0] = claims_of(da_addr);
+        else claims_a |= claims_of(da_addr);
+      end
+      if (db_req && db_gnt) begin
+        if (db_we) store_claims[1] = claims_of(db_addr);
+        else claims_b |= claims_of(db_addr);
+      end
+      if ((claims_a & claims_b) != 0) claim_meetings++;
+    end
+  end
+
   // Stall counts at the marks a test stores
   longint unsigned mark_stalls[$];
   longint unsigned mark_cycles[$];
   longint unsigned mark_causes[$];
+  longint unsigned mark_meetings[$];
   int last_mark = 0;
   always @(posedge clk) begin
     if (cluster_rst_n && mark_count != last_mark) begin
       mark_stalls.push_back(stall_cycles);
       mark_cycles.push_back(cycle);
+      mark_meetings.push_back(claim_meetings);
       for (int cause = 0; cause < CAUSE_COUNT; cause++)
       mark_causes.push_back(cause_cycles[cause] +
                             ((episode_known ? episode_cause : CAUSE_WRITE) == cause ? episode_cycles : 0));
@@ -689,6 +727,9 @@ module fdsp_sys_tb;
       for (int cause = 0; cause < CAUSE_COUNT; cause++)
       causes[cause] = mark_causes[CAUSE_COUNT*index+cause] - mark_causes[CAUSE_COUNT*(index-1)+cause];
       report_causes($sformatf("%s to %s,", test.mark_names[index-1], test.mark_names[index]), causes);
+      $display("[%s] KERNEL %s to %s, edges with first claims of both ports on one bank: %0d",
+               test_name, test.mark_names[index-1], test.mark_names[index],
+               mark_meetings[index] - mark_meetings[index-1]);
     end
   endfunction
 
@@ -857,6 +898,8 @@ module fdsp_sys_tb;
              test_name, cycle, stall_cycles, u_l1p.request_count, cluster_loads, cluster_stores,
              u_shm.requests, u_shm.failed);
     report_causes("whole run,", cause_cycles);
+    $display("[%s] KERNEL whole run, edges with first claims of both ports on one bank: %0d",
+             test_name, claim_meetings);
     $display("[%s] blocking operations: %0d misses, %0d uncached loads, %0d write buffer or maintenance",
              test_name, blocking_operations[CAUSE_MISS], blocking_operations[CAUSE_UNCACHED],
              blocking_operations[CAUSE_WRITE]);
