@@ -187,9 +187,9 @@ package fdsp_sys_tests_pkg;
 
   // Protection faults taken through l1d_fault on INT15. The program sets the cache size, the
   // attribute table and two protection regions by stores, then stores to a page without write
-  // permission from side A and loads from a page without read permission on side B. The
-  // handler reads FAULT_ADDR and FAULT_INFO with one doubleword load, stores them as results
-  // and clears the record.
+  // permission from side A, loads from a page without read permission on side B, and does both
+  // in one packet. The handler reads FAULT_ADDR and FAULT_INFO with one doubleword load, stores
+  // them as results and clears the record.
   class sys_fault_test extends fdsp_irq_test;
     localparam bit [31:0] WRITE_PAGE = 32'h8000_5000;
     localparam bit [31:0] READ_PAGE = 32'h8000_6000;
@@ -205,7 +205,7 @@ package fdsp_sys_tests_pkg;
     function new(string test_name, int unsigned test_seed);
       super.new(test_name, test_seed);
       start_ier = 32'h1 << FAULT_VECTOR;
-      min_interrupts = 2;
+      min_interrupts = 3;
       fdsp_sys_setup::program_configures = 1'b1;
     endfunction
 
@@ -231,13 +231,14 @@ package fdsp_sys_tests_pkg;
     endfunction
 
     // The record a fault leaves, by the controller's fault rules
-    function void expect_fault(bit [31:0] addr, bit store, bit port_b, int cause, int region);
+    function void expect_fault(bit [31:0] addr, bit store, bit port_b, int cause, int region,
+                               bit overflow = 1'b0);
       fault_record_t record;
       record.trigger = {addr[31:3], 3'b0};
       record.store = store;
       record.fault_addr = {addr[31:3], 3'b0};
-      record.fault_info = 32'h1 | (32'(port_b) << 2) | (32'(store) << 3) | (32'(cause) << 4) |
-          (32'(region) << 8);
+      record.fault_info = 32'h1 | (32'(overflow) << 1) | (32'(port_b) << 2) | (32'(store) << 3) |
+          (32'(cause) << 4) | (32'(region) << 8);
       records.push_back(record);
       expect_memory($sformatf("fault record %0d", faults), RESULT_ADDR + 8 * faults,
                     {record.fault_info, record.fault_addr});
@@ -283,6 +284,13 @@ package fdsp_sys_tests_pkg;
       constant(U_S2, R_TARGET, READ_PAGE + 32'h48);
       expect_fault(READ_PAGE + 32'h48, 1'b0, 1'b1, 1, 1);
       void'(prog.pkt(ld(LS_DW, AM_CST, U_D2, 0, R_TARGET, 4)));
+      settle();
+
+      // Both in one packet: port A's store fills the record and port B's load sets the
+      // overflow bit, so the handler runs once
+      constant_pair(R_TARGET, WRITE_PAGE + 32'h50, R_TARGET, READ_PAGE + 32'h58);
+      expect_fault(WRITE_PAGE + 32'h50, 1'b1, 1'b0, 2, 0, 1'b1);
+      void'(prog.pkt(st(LS_W, AM_CST, U_D1, 0, R_TARGET, R_DATA), ld(LS_DW, AM_CST, U_D2, 0, R_TARGET, 6)));
       settle();
       irq_epilogue();
     endfunction
