@@ -311,6 +311,130 @@ Not yet done for the controller: synthesis, layout and the equivalence check of 
 formal proofs, line and branch coverage and its cover points. Its constraints and layout
 settings are not written yet, so none of its timing is measured.
 
+## System testbench
+
+`dv/sys/fdsp_sys_tb.sv` runs `fdsp_cluster` on `fdsp_l1d`. The cluster fetches from the
+program-memory model of `dv/tb/`, the controller's shared-memory port is answered by the shared-memory
+model of `dv/l1d/` with random delays and no errors, and the interrupt source of `dv/tb/` drives
+`irq` and `nmi`. `l1d_fault` is ORed onto `irq[11]` (INT15) with the source's line 11. The file
+list `dv/sys/fdsp_sys_tb.f` takes these parts, the monitor and the reference model from their own
+folders, and the tests are listed in `dv/sys/tests.mk`, so `make test` runs them in the simulator
+and in Verilator like every other test.
+
+A run goes through these steps:
+
+1. The controller leaves reset while the cluster is held in reset. The testbench writes the whole
+   SRAM part through port A from the test's data image, with zeros where the image has no data,
+   and loads the shared-memory model with the image and zeros in every 4 KB page it touches.
+2. Unless the program sets up the controller with its own stores, the testbench stores SIZE and
+   the attribute bit of the data's region, and for cached data loads every line of the data and
+   of the expected results once (the warm-up pass).
+3. The cluster leaves reset and runs its program. From then on the two blocks share `rst_n`.
+   The bound monitor checks every register write and every store at the cluster's data ports
+   against the reference model, which sees flat memory.
+4. After the done store the testbench takes the ports back, reads the SRAM part through port A,
+   runs a global writeback when the cache is on, and compares the SRAM part and the shared memory
+   with the model's memory. The test's own memory checks then run on that final memory.
+
+`+PLACE` selects where the data lies:
+
+| `+PLACE` | Data base | Cache size (`+SIZE`) | Cacheable |
+|---|---|---|---|
+| `sram` (default) | 0x0001_0000, the SRAM part | 0 | no |
+| `cached` | 0x8000_0000 | 4 (32 KB) | yes, region 0x80 |
+| `uncached` | 0x4000_0000 | 0 | no |
+
+The random generator's 4 KB data window lies 0x3000 above the base, and the kernels' arrays at
+their usual offsets from it. The done, mark and failure words, the interrupt logs and the result
+words stay at their addresses in region 0, which is never cacheable in these tests, so their
+stores are posted to the shared memory.
+
+### Tests
+
+| Tests | What runs |
+|---|---|
+| `sys_random_sram_*`, `sys_random_cached_*`, `sys_random_uncached_*` | Random legal programs (`sys_random`) that set SIZE and the attribute bit by stores, with the data in the SRAM part, in cacheable memory at every cache size, and in uncacheable memory with the cache off and on |
+| `sys_irq_random_*` | `irq_random` with its handlers and random edges, in all three placements |
+| `sys_fault` | The program sets SIZE, the attribute table and two protection regions by stores, then takes three faults through `l1d_fault`: a store without write permission on side A, a load without read permission on side B, and both in one packet, which set the overflow bit. The INT15 handler reads FAULT_ADDR and FAULT_INFO with one load, stores them and clears the record |
+| `sys_maint_*` | Global and block writeback and writeback-invalidate commands, and with `+SIZE_CHANGES` stores to SIZE, between random packets, with dirty lines and posted stores in flight |
+| `sys_reset_miss_*` | Three resets of both blocks, each in a cycle with `l1d_stall` high and a read line outstanding on the shared-memory port, after at least 300 cycles of the program |
+| `sys_first_load_*` | The first packet at the reset vector loads on both sides, after the first release and after two resets of both blocks at cycles 30 and 45, with random and zero-wait program memory |
+
+The register window reads of `sys_fault` cannot come from the reference model's flat memory.
+The test computes each fault record from the rules under Faults in the controller's chapter, and
+the testbench writes it into the model's memory when the faulting access is granted and clears
+its valid and overflow bits when a store to FAULT_CLEAR is granted. The handler's stored copies
+are compared with the same values.
+
+### Kernels on the controller
+
+`make sys-kernels` (or `make sys-fir`, `make sys-matvec`, `make sys-cfir`) runs each kernel with
+zero-wait program memory, once with its data in the SRAM part and once in cacheable shared memory
+after the warm-up pass, in both simulators, which gave the same figures. It prints the figure, the stall cycles by cause and
+the edges at which the first claims of both ports meet on one bank. The figures are reported and
+are not held to the requirements, which are stated for zero-wait data memory (see Measured
+results).
+
+| Kernel | SRAM part | Cached shared memory |
+|---|---|---|
+| 64-tap FIR | 24.25 MACs per cycle, 641 stall cycles (257 bank conflict, 384 load data), 1,025 meeting edges | 24.25 MACs per cycle, 641 stall cycles (257 bank conflict, 384 load data), 1,025 meeting edges |
+| Complex matrix-vector | 97.9%, 0 stall cycles, 0 meeting edges | 97.9%, 0 stall cycles, 0 meeting edges |
+| Complex binary32 FIR | 6.37 multiplies per cycle, 993 stall cycles (961 bank conflict, 32 load data), 993 meeting edges | 6.04 multiplies per cycle, 1,278 stall cycles (all bank conflict), 1,153 meeting edges |
+
+No miss, uncached access, write-buffer or grant-held stall falls between the marks of any kernel.
+The matrix-vector kernel's vector is placed two doublewords higher (`+ARRAY_OFFSET1=10`), which
+keeps the two sides' claims apart. Placed as in the cluster testbench, it stalls 251 cycles in
+cached memory and reaches 66.2%. The FIR's two sides load one array 64 bytes apart, and the
+complex FIR's two sides load the taps through one pointer and their samples 32 bytes apart, so
+their claims meet wherever the arrays lie. The complex FIR's tap array also stays at its offset,
+because the kernel gave wrong results with the taps one doubleword higher.
+
+Each stall cycle of the cluster is counted once, under the first cause that applies at the ports
+in that cycle:
+
+| Cause | Definition |
+|---|---|
+| Miss | `l1d_stall` is high, and the first shared-memory request of that stretch of `l1d_stall` is a read line |
+| Uncached access | `l1d_stall` is high, and the first shared-memory request of the stretch is a read doubleword |
+| Write buffer or maintenance | `l1d_stall` is high, and the stretch has no read request (a full write buffer, a maintenance command or a size change) |
+| Grant held | A data request waits with its grant low, and the two grants have not both been high since `l1d_stall` last fell |
+| Bank conflict | Any other cycle in which a data request waits with its grant low |
+| Load data | No request waits, and a granted load has not yet returned its data (a load delayed by a lost bank or a cancellation) |
+| Other | None of these, which leaves the fetch |
+
+A meeting edge is an edge at which a load granted in that cycle or a store granted in the cycle
+before claims a bank that the other port's access also claims by the claim rule (SRAM part: bank
+`offset[5:3]`, cacheable external address: banks *k* and *k* XOR 4). Accesses that wait and claim
+again are left out, so the count is a lower bound of the conflicts.
+
+### Known issues of the system testbench
+
+- The FIR and the complex binary32 FIR stay below their requirements on the controller (24.25
+  MACs and 6.04 to 6.37 multiplies per cycle, `make sys-kernels`), because their two sides claim
+  one bank at most edges. The requirements are stated for zero-wait data memory and are met there
+  (`make kernels`).
+- In cached memory the complex binary32 FIR stalls 1,278 cycles for 1,153 meeting edges, while in
+  the SRAM part every meeting edge costs exactly one cycle. This agrees with the controller's known
+  issue that a conflict between external accesses also delays the next external accesses.
+- The timing budgets of the two blocks' data ports disagree. The controller's chapter gives its
+  `dX_*` request inputs an input delay of 30% and asks the cluster for an output delay of 70% on
+  its data request outputs, while the cluster's Data ports section and `syn/fdsp_cluster.sdc`
+  give every cluster output 30%. The requests come from flops, so the paths are short, but
+  neither constraint file checks the other's assumption.
+- The cluster leaves reset later than the controller at the start of every run, because the
+  testbench writes the SRAM part and sets up the controller first. Only the resets in mid-run
+  (`sys_reset_miss_*`, `sys_first_load_*`) are shared.
+- At each reset in mid-run the testbench loads the shared memory with the model's memory,
+  because the controller may lose posted stores and dirty lines at a reset. The reset tests
+  therefore do not check which stores granted before a reset reach memory, and their data is not
+  in the SRAM part.
+- The maintenance tests issue no invalidate commands, which discard dirty data that the model's
+  flat memory keeps, and the shared-memory model returns no errors, so causes 5 to 7 are not
+  reached from the cluster. Register window loads are modelled only for the fault record in
+  `sys_fault`.
+- The stall causes are read from the ports, and the cluster's stall itself from `issue.stall`
+  inside the cluster, as the cluster testbench does.
+
 ## Known issues
 
 Each line is a known failure, a missed or unconfirmed target, or a weakness of the checks, with
