@@ -734,10 +734,14 @@ module fdsp_sys_tb;
   endfunction
 
   // Resets in mid-miss: after the given cycles, the next cycle with a read line in flight and
-  // l1d_stall high. The shared memory then takes the model's memory, because the controller
-  // may lose posted stores and dirty lines at a reset.
+  // l1d_stall high, or with +RESET_IN_STALL any cycle with l1d_stall high. The shared memory
+  // then takes the model's memory, because the controller may lose posted stores and dirty
+  // lines at a reset.
   int reset_in_miss = 0;
+  bit reset_in_any_stall = 1'b0;
   int reset_after = 300;
+  int reset_at;
+  fdsp_rng reset_rng;
   int resets_done = 0;
 
   task automatic reset_both(int cycles);
@@ -764,6 +768,7 @@ module fdsp_sys_tb;
     if (!$value$plusargs("PLACE=%s", place)) place = "sram";
     void'($value$plusargs("RESET_IN_MISS=%d", reset_in_miss));
     void'($value$plusargs("RESET_AFTER=%d", reset_after));
+    reset_in_any_stall = $test$plusargs("RESET_IN_STALL");
 
     // Place the data and choose the controller's setup
     case (place)
@@ -856,14 +861,17 @@ module fdsp_sys_tb;
       resets_done++;
     end
 
-    // Resets of both blocks in mid-miss
+    // Resets of both blocks in mid-miss, each after a number of cycles drawn from the seed
+    reset_rng = new(seed ^ 32'h5E5E_0001);
+    reset_at = reset_after + reset_rng.range(0, 400);
     while (resets_done < reset_in_miss && !done && !fail && cycle < test.max_cycles) begin
       @(negedge clk);
-      if (cycle >= reset_after && reads_in_flight > 0 && l1d_stall) begin
-        $display("[%s] reset of both blocks at cycle %0d with %0d read lines in flight, %0d outstanding requests",
-                 test_name, cycle, reads_in_flight, u_shm.outstanding);
+      if (cycle >= reset_at && (reads_in_flight > 0 || reset_in_any_stall) && l1d_stall) begin
+        $display("[%s] reset of both blocks at cycle %0d with %0d read lines and %0d requests in all outstanding",
+                 test_name, cycle, reads_in_flight, response_kinds.size());
         reset_both(2);
         resets_done++;
+        reset_at = reset_after + reset_rng.range(0, 400);
       end
     end
     if (resets_done < reset_in_miss) begin

@@ -98,6 +98,11 @@ TOP_sys_reset_miss_s2 = fdsp_sys_tb
 FILES_sys_reset_miss_s2 = dv/sys/fdsp_sys_tb.f
 SEED_sys_reset_miss_s2 = 2
 ARGS_sys_reset_miss_s2 = +TEST=sys_random +PLACE=cached +SIZE=2 +PACKETS=600 +RESET_IN_MISS=3
+TESTS += sys_reset_stall_s3
+TOP_sys_reset_stall_s3 = fdsp_sys_tb
+FILES_sys_reset_stall_s3 = dv/sys/fdsp_sys_tb.f
+SEED_sys_reset_stall_s3 = 3
+ARGS_sys_reset_stall_s3 = +TEST=sys_random +PLACE=cached +SIZE=2 +PACKETS=800 +MAINT_PERCENT=6 +RESET_IN_STALL +RESET_IN_MISS=4
 TESTS += sys_first_load_s1
 TOP_sys_first_load_s1 = fdsp_sys_tb
 FILES_sys_first_load_s1 = dv/sys/fdsp_sys_tb.f
