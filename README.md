@@ -357,7 +357,8 @@ stores are posted to the shared memory.
 | `sys_irq_random_*` | `irq_random` with its handlers and random edges, in all three placements |
 | `sys_fault` | The program sets SIZE, the attribute table and two protection regions by stores, then takes three faults through `l1d_fault`: a store without write permission on side A, a load without read permission on side B, and both in one packet, which set the overflow bit. The INT15 handler reads FAULT_ADDR and FAULT_INFO with one load, stores them and clears the record |
 | `sys_maint_*` | Global and block writeback and writeback-invalidate commands, and with `+SIZE_CHANGES` stores to SIZE, between random packets, with dirty lines and posted stores in flight |
-| `sys_reset_miss_*` | Three resets of both blocks, each in a cycle with `l1d_stall` high and a read line outstanding on the shared-memory port, after at least 300 cycles of the program |
+| `sys_reset_miss_*` | Three resets of both blocks, each in a cycle with `l1d_stall` high and a read line outstanding on the shared-memory port, 300 to 700 cycles (drawn from the seed) or more after the previous release |
+| `sys_reset_stall_s3` | Four such resets in any cycle with `l1d_stall` high, among writeback commands, size changes and full write buffers |
 | `sys_first_load_*` | The first packet at the reset vector loads on both sides, after the first release and after two resets of both blocks at cycles 30 and 45, with random and zero-wait program memory |
 
 The register window reads of `sys_fault` cannot come from the reference model's flat memory.
@@ -423,7 +424,7 @@ again are left out, so the count is a lower bound of the conflicts.
   neither constraint file checks the other's assumption.
 - The cluster leaves reset later than the controller at the start of every run, because the
   testbench writes the SRAM part and sets up the controller first. Only the resets in mid-run
-  (`sys_reset_miss_*`, `sys_first_load_*`) are shared.
+  (`sys_reset_miss_*`, `sys_reset_stall_s3`, `sys_first_load_*`) are shared.
 - At each reset in mid-run the testbench loads the shared memory with the model's memory,
   because the controller may lose posted stores and dirty lines at a reset. The reset tests
   therefore do not check which stores granted before a reset reach memory, and their data is not
