@@ -494,18 +494,19 @@ module fdsp_sys_tb;
     int waited = 0;
     loaded.delete();
     foreach (accesses[index]) if (!accesses[index].we) expected_loads++;
+    // Drive and sample at the falling edge, where the grant and the load data of the cycle are
+    // stable, so that no sample races the controller's flops at the rising edge
     while (issued < accesses.size() || loaded.size() < expected_loads) begin
       @(negedge clk);
+      if (ma_rvalid) loaded.push_back(ma_rdata);
       if (issued < accesses.size()) begin
         tb_req   = 1'b1;
         tb_we    = accesses[issued].we;
         tb_addr  = accesses[issued].addr[31:3];
         tb_be    = accesses[issued].be;
         tb_wdata = accesses[issued].data;
+        if (ma_gnt) issued++;
       end else tb_req = 1'b0;
-      @(posedge clk);
-      if (ma_rvalid) loaded.push_back(ma_rdata);
-      if (tb_req && ma_gnt) issued++;
       waited++;
       if (waited > PORT_TIMEOUT + 4 * accesses.size()) begin
         $error("%s: testbench accesses did not finish, %0d of %0d granted, %0d of %0d loads back",
