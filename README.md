@@ -358,7 +358,7 @@ stores are posted to the shared memory.
 | `sys_fault` | The program sets SIZE, the attribute table and two protection regions by stores, then takes three faults through `l1d_fault`: a store without write permission on side A, a load without read permission on side B, and both in one packet, which set the overflow bit. The INT15 handler reads FAULT_ADDR and FAULT_INFO with one load, stores them and clears the record |
 | `sys_maint_*` | Global and block writeback and writeback-invalidate commands, and with `+SIZE_CHANGES` stores to SIZE, between random packets, with dirty lines and posted stores in flight |
 | `sys_reset_miss_*` | Three resets of both blocks, each in a cycle with `l1d_stall` high and a read line outstanding on the shared-memory port, 300 to 700 cycles (drawn from the seed) or more after the previous release |
-| `sys_reset_stall_s3` | Four such resets in any cycle with `l1d_stall` high, among writeback commands, size changes and full write buffers |
+| `sys_reset_stall_s3` | Four such resets in any cycle with `l1d_stall` high, with writeback commands between the random packets |
 | `sys_first_load_*` | The first packet at the reset vector loads on both sides, after the first release and after two resets of both blocks at cycles 30 and 45, with random and zero-wait program memory |
 
 The register window reads of `sys_fault` cannot come from the reference model's flat memory.
