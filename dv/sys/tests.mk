@@ -103,6 +103,11 @@ TOP_sys_reset_stall_s3 = fdsp_sys_tb
 FILES_sys_reset_stall_s3 = dv/sys/fdsp_sys_tb.f
 SEED_sys_reset_stall_s3 = 3
 ARGS_sys_reset_stall_s3 = +TEST=sys_random +PLACE=cached +SIZE=2 +PACKETS=800 +MAINT_PERCENT=6 +RESET_IN_STALL +RESET_IN_MISS=4
+TESTS += sys_reset_sram_s400
+TOP_sys_reset_sram_s400 = fdsp_sys_tb
+FILES_sys_reset_sram_s400 = dv/sys/fdsp_sys_tb.f
+SEED_sys_reset_sram_s400 = 400
+ARGS_sys_reset_sram_s400 = +TEST=sys_random +PLACE=sram +PACKETS=1200 +MAINT_PERCENT=3 +RESET_IN_STALL +RESET_IN_MISS=3
 TESTS += sys_first_load_s1
 TOP_sys_first_load_s1 = fdsp_sys_tb
 FILES_sys_first_load_s1 = dv/sys/fdsp_sys_tb.f
