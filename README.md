@@ -359,6 +359,7 @@ stores are posted to the shared memory.
 | `sys_maint_*` | Global and block writeback and writeback-invalidate commands, and with `+SIZE_CHANGES` stores to SIZE, between random packets, with dirty lines and posted stores in flight |
 | `sys_reset_miss_*` | Three resets of both blocks, each in a cycle with `l1d_stall` high and a read line outstanding on the shared-memory port, 300 to 700 cycles (drawn from the seed) or more after the previous release |
 | `sys_reset_stall_s3` | Four such resets in any cycle with `l1d_stall` high, with writeback commands between the random packets |
+| `sys_reset_sram_s400` | Three resets in cycles with `l1d_stall` high while the data lies in the SRAM part, with writeback commands between the random packets. It fails and is listed in `dv/known_failures.txt` (see below) |
 | `sys_first_load_*` | The first packet at the reset vector loads on both sides, after the first release and after two resets of both blocks at cycles 30 and 45, with random and zero-wait program memory |
 
 The register window reads of `sys_fault` cannot come from the reference model's flat memory.
@@ -425,10 +426,20 @@ again are left out, so the count is a lower bound of the conflicts.
 - The cluster leaves reset later than the controller at the start of every run, because the
   testbench writes the SRAM part and sets up the controller first. Only the resets in mid-run
   (`sys_reset_miss_*`, `sys_reset_stall_s3`, `sys_first_load_*`) are shared.
+- `sys_reset_sram_s400` fails in both simulators. Port B stores three bytes to the SRAM part
+  (0x0001_3608, byte enables 0xE0) in the cycle after port A's store to MAINT_CMD, which is one
+  cycle before a reset of both blocks. The store is held behind the command and never reaches its
+  bank, and after the next reset a load returns the old byte 0x34 where the reference model
+  expects the stored 0x00. The controller's chapter allows this (Controller reset: a store granted
+  before the reset that had not yet taken effect may or may not have written its bank). The
+  cluster's chapter counts every grant at an edge with `rst_n` high as a transfer and says that
+  accesses take effect in the order of their grants (Data ports, Interrupts and reset), and the
+  reference model and the cluster testbench's memory model keep every such store. The two
+  specifications must be settled first.
 - At each reset in mid-run the testbench loads the shared memory with the model's memory,
-  because the controller may lose posted stores and dirty lines at a reset. The reset tests
-  therefore do not check which stores granted before a reset reach memory, and their data is not
-  in the SRAM part.
+  because the controller may lose posted stores and dirty lines at a reset. The reset tests in
+  cached memory therefore do not check which stores granted before a reset reach memory, for the
+  same reason as the failure above.
 - The maintenance tests issue no invalidate commands, which discard dirty data that the model's
   flat memory keeps, and the shared-memory model returns no errors, so causes 5 to 7 are not
   reached from the cluster. Register window loads are modelled only for the fault record in
