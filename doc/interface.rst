@@ -120,7 +120,10 @@ has no response.
 ``dX_gnt`` and ``l1d_stall`` must be driven from flops in the memory and must
 not depend on the same cycle's request, because they feed the stall. The
 cluster's timing constraints give them an input delay of 25% of the clock
-period, and every other input and every output 30%.
+period. The data request outputs (``dX_req``, ``dX_we``, ``dX_addr``,
+``dX_be`` and ``dX_wdata``) get an output delay of 70%, because the data
+memory decodes them to its RAMs in the cycle of the grant, and every other
+input and output gets 30%.
 
 Accesses take effect in the memory in the order of their grant cycles, across
 both ports. Only the order of an A and a B transfer granted in the same cycle
