@@ -3,6 +3,7 @@
 `include "fdsp_l1d_test_smoke.svh"
 `include "fdsp_l1d_test_random.svh"
 `include "fdsp_l1d_test_directed_list.svh"
+`include "fdsp_l1d_test_cover.svh"
 
 // Run the test named by +TEST
 task automatic run_test(string name);
@@ -23,6 +24,7 @@ task automatic run_test(string name);
     default: begin
       bit known;
       run_directed_test(name, known);
+      if (!known) run_cover_test(name, known);
       if (!known) begin
         $error("%s: no test of that name", name);
         errors++;

@@ -1,0 +1,7 @@
+# Controller cases for the cover points, in the format of dv/tests.mk
+
+TESTS += l1d_cover_clear_write_error
+TOP_l1d_cover_clear_write_error = fdsp_l1d_tb
+FILES_l1d_cover_clear_write_error = dv/l1d/fdsp_l1d_tb.f
+SEED_l1d_cover_clear_write_error = 1
+ARGS_l1d_cover_clear_write_error = +TEST=cover_clear_write_error
