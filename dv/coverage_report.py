@@ -166,6 +166,7 @@ def main():
     points = read_points(args.data)
     lines, arms = rtl_points(points, rtl_files)
     waivers = read_waivers(args.waivers, rtl_files)
+    print(f"coverage of the files of {args.rtl_list}")
 
     # Count lines and branch arms per file
     totals = [0, 0, 0, 0]
@@ -204,10 +205,12 @@ def main():
               f"{arm_hit:5}/{arm_total:5} {percent(arm_hit, arm_total):5.1f}%")
     line_pct = percent(totals[0], totals[1])
     arm_pct = percent(totals[2], totals[3])
+    raw_line_pct = percent(raw[0], raw[1])
+    raw_arm_pct = percent(raw[2], raw[3])
     print(f"{'total':28} {totals[0]:5}/{totals[1]:5} {line_pct:5.1f}% "
           f"{totals[2]:5}/{totals[3]:5} {arm_pct:5.1f}%")
-    print(f"{'before waivers':28} {raw[0]:5}/{raw[1]:5} {percent(raw[0], raw[1]):5.1f}% "
-          f"{raw[2]:5}/{raw[3]:5} {percent(raw[2], raw[3]):5.1f}%")
+    print(f"{'before waivers':28} {raw[0]:5}/{raw[1]:5} {raw_line_pct:5.1f}% "
+          f"{raw[2]:5}/{raw[3]:5} {raw_arm_pct:5.1f}%")
     print(f"{waived_points} points waived in {args.waivers}")
     print("Branches are the arms of if, else if, else, case items and ?: that Verilator counts,")
     print("each once per source position, hit in any instance or parameter set.")
@@ -232,6 +235,12 @@ def main():
         status = 1
     if arm_pct < args.minimum:
         print(f"coverage: branches {arm_pct:.1f}% below {args.minimum:g}%")
+        status = 1
+    if raw_line_pct < args.minimum:
+        print(f"coverage: lines {raw_line_pct:.1f}% before waivers, below {args.minimum:g}%")
+        status = 1
+    if raw_arm_pct < args.minimum:
+        print(f"coverage: branches {raw_arm_pct:.1f}% before waivers, below {args.minimum:g}%")
         status = 1
 
     # Report the cover points
