@@ -2,7 +2,9 @@
 
 # Longest jobs first
 DISPATCH_POINTERS := 0 1 2 3 4 5 6 7 8 9 10 11 12 13 14 15
-FORMAL_JOBS := pipe_ctrl.collision pipe_ctrl.entry pipe_ctrl.registers fe pipe_ctrl.stall \
+L1D_FORMAL_JOBS := l1d.response l1d_core.users l1d_core.order l1d_core.once l1d_core.age \
+  l1d_core.bound l1d.cover l1d_core.cover
+FORMAL_JOBS := $(L1D_FORMAL_JOBS) pipe_ctrl.collision pipe_ctrl.entry pipe_ctrl.registers fe pipe_ctrl.stall \
   $(foreach pointer,$(DISPATCH_POINTERS),dispatch.p$(pointer)) dispatch.cover \
   pipe_ctrl.internal_error $(foreach unit,ls_unit l_unit fp_unit m_unit ldst,$(unit).a $(unit).b)
 FORMAL_TIMEOUT ?= 900
