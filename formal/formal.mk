@@ -13,6 +13,8 @@ FORMAL_SIM_TESTS := top_random_legal_s1 top_random_legal_s2 top_dport_order_s1 \
   top_branch_full_slots_s1 top_loop_kernel top_consecutive_branches top_random_illegal_s1 \
   top_m_acc_collision top_irq_random_s1 top_irq_return_conflict top_irq_nesting top_irq_exc_handler
 FORMAL_SIM_TESTS += top_fe_targets_s1 top_fe_irq_refill_s1 top_fe_stall_switch_s1
+FORMAL_SIM_TESTS += $(filter-out %_macros_s1,$(filter l1d_%,$(TESTS)))
+FORMAL_L1D_SIM_LIST := formal/fdsp_l1d_formal_sim.f
 FORMAL_DIR := $(BUILD)/formal
 
 .PHONY: formal
@@ -29,12 +31,12 @@ $(FORMAL_DIR)/%/finished: FORCE
 	echo "[formal] $*: sby exit status $$status after $$(( $$(date +%s) - start )) s, log in $(FORMAL_DIR)/$*.log"; \
 	echo $$status > $@
 
-# Run a top-level test with the bound properties
+# Run a cluster or controller test with the bound properties
 $(FORMAL_DIR)/sim/%/sim.result: FORCE
 	@mkdir -p $(@D)
 	@if [ -z "$(TOP_$*)" ]; then echo "fail: $* is not in dv/tests.mk"; else \
 	  (cd $(@D) && timeout -k 10 $(call test_timeout,$*) \
-	    $(call SIM_RUN,$(CURDIR)/$(FORMAL_SIM_LIST),$(TOP_$*),$(call test_seed,$*),$(call test_args,$*))) \
+	    $(call SIM_RUN,$(CURDIR)/$(if $(filter l1d_%,$*),$(FORMAL_L1D_SIM_LIST),$(FORMAL_SIM_LIST)),$(TOP_$*),$(call test_seed,$*),$(call test_args,$*))) \
 	    > $(@D)/sim.log 2>&1; echo $$? > $(@D)/sim.rc; \
 	  $(call judge,$(@D)/sim,$(SIM_ERROR_RE)); \
 	fi > $@
