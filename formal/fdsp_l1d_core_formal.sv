@@ -267,6 +267,7 @@ module fdsp_l1d_core_formal
       .CHECK_USERS(CHECK_USERS),
       .CHECK_ONCE(CHECK_ONCE),
       .CHECK_ORDER(CHECK_ORDER),
+      .CHECK_RESPONSE(1'b0),
       .CHECK_AGE(CHECK_AGE),
       .CHECK_BOUND(CHECK_BOUND),
       .COVER(COVER),

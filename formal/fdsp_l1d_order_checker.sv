@@ -10,6 +10,7 @@ module fdsp_l1d_order_checker
     parameter bit CHECK_USERS = 1'b1,
     parameter bit CHECK_ONCE = 1'b1,
     parameter bit CHECK_ORDER = 1'b1,
+    parameter bit CHECK_RESPONSE = 1'b1,
     parameter bit CHECK_AGE = 1'b1,
     parameter bit CHECK_BOUND = 1'b1,
     parameter bit COVER = 1'b0,
@@ -320,6 +321,9 @@ module fdsp_l1d_order_checker
     assert property (@(posedge clk) !rst_n || !load_done || !tracked_watched || tracked_external ||
         data_ok);
 
+  end
+
+  if (CHECK_RESPONSE) begin : g_response
     external_load_matches_response :
     assert property (@(posedge clk) !rst_n || !load_done || !tracked_watched || !tracked_external ||
         data_ok);
@@ -385,7 +389,9 @@ module fdsp_l1d_order_checker
         load_done && tracked_watched && !tracked_external |-> data_ok)
     else $error("port %0d load of %h returned %h, expected %h in bytes %b", tracked_port,
                 {tracked_addr, 3'b0}, rdata[tracked_port], expected, expected_bytes);
+  end
 
+  if (CHECK_RESPONSE) begin : g_response
     external_load_matches_response :
     assert property (@(posedge clk) disable iff (!rst_n)
         load_done && tracked_watched && tracked_external |-> data_ok)
