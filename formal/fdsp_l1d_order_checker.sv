@@ -310,10 +310,11 @@ module fdsp_l1d_order_checker
 
     store_effects_within_grants :
     assert property (@(posedge clk) !rst_n || effects <= EFFECT_BITS'(stores_out));
+  end
 
+  if (CHECK_ONCE && MARKED) begin : g_marked
     tracked_store_effect_once :
-    assert property (@(posedge clk) !rst_n || !MARKED || (busy && tracked_store ? hits <= 1 :
-        hits == 0));
+    assert property (@(posedge clk) !rst_n || (busy && tracked_store ? hits <= 1 : hits == 0));
   end
 
   if (CHECK_ORDER) begin : g_order
@@ -377,10 +378,12 @@ module fdsp_l1d_order_checker
 
     store_effects_within_grants :
     assert property (@(posedge clk) disable iff (!rst_n) effects <= EFFECT_BITS'(stores_out));
+  end
 
+  if (CHECK_ONCE && MARKED) begin : g_marked
     tracked_store_effect_once :
     assert property (@(posedge clk) disable iff (!rst_n)
-        MARKED |-> (busy && tracked_store ? hits <= 1 : hits == 0));
+        busy && tracked_store ? hits <= 1 : hits == 0);
   end
 
   if (CHECK_ORDER) begin : g_order
