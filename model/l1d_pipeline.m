@@ -4,6 +4,7 @@
 const
   KIND_RANKED: false;
   PORT_ORDER_BLOCKING: false;
+  ORDER_IGNORES_SET: false;
 
 const
   HELD_ENTRIES: 2;
@@ -15,18 +16,18 @@ const
 
 type
   port_t: 0..1;
-  bank_t: 0..1;
+  bank_t: 0..3;
   seq_t: 0..ACCESSES - 1;
   slot_t: 0..ACCESSES;
   value_t: 0..ACCESSES;
   wb_t: 0..WB_ENTRIES;
   op_age_t: 0..OP_CYCLES;
   watchdog_t: 0..WATCHDOG;
-  loss_t: 0..2;
   held_t: 0..3;
-  addr_t: enum { S0, S1, E0, E1, UC };
+  addr_t: enum { S0, E0, E1, F1 };
+  line_t: enum { LINE_E, LINE_F };
   kind_t: enum { LOAD, STORE };
-  request_t: 0..10;
+  request_t: 0..8;
   loc_t: enum { IDLE, C0, M1, REPLAY, CANCELLED, WAITING, PENDING, RUNNING, DONE };
 
   access_t: record
@@ -36,7 +37,7 @@ type
     addr: addr_t;
     value: value_t;
     expect: array [0..2] of value_t;
-    losses: loss_t;
+    lost: boolean;
   end;
 
 var
@@ -46,7 +47,9 @@ var
   op: slot_t;
   op_age: op_age_t;
   idle_cycles: watchdog_t;
-  line_present: boolean;
+  present: array [line_t] of boolean;
+  line_seq: array [line_t] of slot_t;
+  port_seq: slot_t;
   wb_used: wb_t;
   ram: array [addr_t] of value_t;
   ext: array [addr_t] of value_t;
@@ -55,47 +58,88 @@ var
 
 function external(a: addr_t): boolean;
 begin
-  return a = E0 | a = E1 | a = UC;
+  return a = E0 | a = E1 | a = F1;
 end;
 
--- Request 0 is idle, 1 to 5 load and 6 to 10 store S0, S1, E0, E1, UC
+-- Lines E and F lie in different sets
+function line_of(a: addr_t): line_t;
+begin
+  return a = F1 ? LINE_F : LINE_E;
+end;
+
+function hit(a: addr_t): boolean;
+begin
+  return external(a) & present[line_of(a)];
+end;
+
+function same_set(a: addr_t; b: addr_t): boolean;
+begin
+  return external(a) & external(b) & line_of(a) = line_of(b);
+end;
+
+-- Request 0 is idle, 1 to 4 load and 5 to 8 store S0, E0, E1, F1
 function request_kind(r: request_t): kind_t;
 begin
-  return r > 5 ? STORE : LOAD;
+  return r > 4 ? STORE : LOAD;
 end;
 
 function request_addr(r: request_t): addr_t;
-var index: 0..4;
+var index: 0..3;
 begin
-  index := r = 0 ? 0 : (r - 1) % 5;
+  index := r = 0 ? 0 : (r - 1) % 4;
   switch index
   case 0: return S0;
-  case 1: return S1;
-  case 2: return E0;
-  case 3: return E1;
-  else return UC;
+  case 1: return E0;
+  case 2: return E1;
+  else return F1;
   end;
 end;
 
+-- Doubleword k of a line claims banks k and k + 2, as k and k XOR 4 do in the design
 function claims_bank(a: addr_t; b: bank_t): boolean;
 begin
   if a = S0 then return b = 0; end;
-  if a = S1 then return b = 1; end;
-  return true;
+  if a = E0 then return b = 0 | b = 2; end;
+  return b = 1 | b = 3;
 end;
 
--- A store posts when it misses or is uncacheable
+-- A store posts when it misses
 function posts(s: seq_t): boolean;
 begin
-  return access[s].addr = UC | ((access[s].addr = E0 | access[s].addr = E1) & !line_present);
+  return external(access[s].addr) & !hit(access[s].addr);
 end;
 
 function blocks(s: seq_t): boolean;
 begin
   if access[s].kind = LOAD then
-    return access[s].addr = UC | ((access[s].addr = E0 | access[s].addr = E1) & !line_present);
+    return external(access[s].addr) & !hit(access[s].addr);
   end;
   return posts(s) & wb_used = WB_ENTRIES;
+end;
+
+-- An access in M1 that reaches the write queue or the shared-memory port
+function reaches_port(s: seq_t): boolean;
+begin
+  return access[s].kind = STORE ? posts(s) : blocks(s);
+end;
+
+-- A held access may still reach them, unless it is a store hit waiting for its edge
+function may_reach_port(s: seq_t): boolean;
+begin
+  return access[s].loc != WAITING | posts(s);
+end;
+
+function waits_held(s: seq_t): boolean;
+begin
+  return access[s].loc = REPLAY | access[s].loc = CANCELLED | access[s].loc = WAITING;
+end;
+
+-- Two external accesses that can meet on line state, the write queue or the port
+function meet(older: seq_t; younger: seq_t; older_reaches: boolean): boolean;
+begin
+  if !external(access[older].addr) | !external(access[younger].addr) then return false; end;
+  if !ORDER_IGNORES_SET & same_set(access[older].addr, access[younger].addr) then return true; end;
+  return older_reaches & reaches_port(younger);
 end;
 
 function held(p: port_t): held_t;
@@ -121,7 +165,7 @@ end;
 function rank(s: seq_t): held_t;
 begin
   if access[s].kind = STORE then return 0; end;
-  if access[s].loc = C0 & access[s].losses = 0 then return 2; end;
+  if access[s].loc = C0 & !access[s].lost then return 2; end;
   return 1;
 end;
 
@@ -148,8 +192,8 @@ end;
 
 function architectural(a: addr_t): value_t;
 begin
-  if a = S0 | a = S1 then return ram[a]; end;
-  if a = UC | !line_present then return ext[a]; end;
+  if a = S0 then return ram[a]; end;
+  if !hit(a) then return ext[a]; end;
   return ram[a];
 end;
 
@@ -160,7 +204,20 @@ begin
   undefine access[s].addr;
   undefine access[s].value;
   undefine access[s].expect;
-  undefine access[s].losses;
+  undefine access[s].lost;
+end;
+
+-- Check that the line state of one set, and the write queue with the port, change in grant order
+procedure touch_line(l: line_t; s: seq_t);
+begin
+  assert line_seq[l] = NONE | line_seq[l] < s "line state of one set updated out of grant order";
+  line_seq[l] := s;
+end;
+
+procedure reach_port(s: seq_t);
+begin
+  assert port_seq = NONE | port_seq < s "write queue or shared-memory port reached out of grant order";
+  port_seq := s;
 end;
 
 procedure return_load(s: seq_t; data: value_t);
@@ -180,6 +237,7 @@ procedure write_store(s: seq_t);
 begin
   if posts(s) then
     assert wb_used < WB_ENTRIES "write buffer overflow";
+    reach_port(s);
     ext[access[s].addr] := access[s].value;
     wb_used := wb_used + 1;
   else
@@ -194,7 +252,7 @@ begin
   access[s].port := p;
   access[s].kind := k;
   access[s].addr := a;
-  access[s].losses := 0;
+  access[s].lost := false;
   if k = STORE then
     access[s].value := s + 1;
   else
@@ -214,30 +272,40 @@ var
   replay: array [port_t] of slot_t;
   chosen: slot_t;
   candidate: array [port_t] of slot_t;
+  held_before: array [seq_t] of boolean;
+  at_c0: array [seq_t] of boolean;
+  at_edge: array [seq_t] of boolean;
   claiming: array [seq_t] of boolean;
   winner: array [bank_t] of slot_t;
   wins: array [seq_t] of boolean;
+  ordered: array [seq_t] of boolean;
+  full: array [seq_t] of boolean;
+  waits: array [seq_t] of boolean;
+  touched: array [seq_t] of boolean;
+  touched_line: array [seq_t] of line_t;
+  free: wb_t;
   read: value_t;
-  ports_granted: held_t;
   retired_before: slot_t;
 begin
   retired_before := retired();
 
+  -- Note what waits in held entries as the cycle begins
+  for s: seq_t do
+    held_before[s] := in_flight(s) & waits_held(s);
+  end;
+
   -- Grant new requests
   new_a := NONE;
   new_b := NONE;
-  ports_granted := 0;
   if request_a then
     new_a := next_seq;
     next_seq := next_seq + 1;
     grant(new_a, 0, kind_a, addr_a, request_b & kind_b = STORE, addr_b, request_b ? next_seq + 1 : 0);
-    ports_granted := ports_granted + 1;
   end;
   if request_b then
     new_b := next_seq;
     next_seq := next_seq + 1;
     grant(new_b, 1, kind_b, addr_b, request_a & kind_a = STORE, addr_a, request_a ? new_b : 0);
-    ports_granted := ports_granted + 1;
   end;
 
   -- Update the reference in grant order
@@ -275,86 +343,25 @@ begin
     end;
   end;
 
-  -- Find the oldest blocking operation of each port in M1 and in waiting stores
-  for p: port_t do
-    candidate[p] := NONE;
-  end;
+  -- Collect bank claims for this edge. Loads claim at C0 and stores at the end of M1, whether
+  -- they are cancelled later in the cycle or not, and every held access keeps claiming.
   for s: seq_t do
-    if in_flight(s) then
-      if (access[s].loc = M1 | access[s].loc = WAITING) & blocks(s) then
-        assert op = NONE | access[op].loc != RUNNING "access in M1 while a blocking operation runs";
-        if candidate[access[s].port] = NONE then
-          candidate[access[s].port] := s;
-        end;
-      end;
-    end;
-  end;
-
-  chosen := candidate[0];
-  if candidate[1] != NONE then
-    if chosen = NONE then
-      chosen := candidate[1];
-    elsif candidate[1] < chosen & !PORT_ORDER_BLOCKING then
-      chosen := candidate[1];
-    end;
-  end;
-
-  if candidate[0] != NONE & candidate[1] != NONE then
-    if ports_granted = 2 then
-      cover "both ports block in one M1 with both granted behind" true;
-    end;
-    if candidate[1] < candidate[0] then
-      cover "blocking operations of different ages in one M1, port B older" true;
-    end;
-  end;
-
-  -- Keep one blocking operation, the oldest
-  if chosen != NONE then
-    if op = NONE then
-      op := chosen;
-      op_age := 0;
-      access[op].loc := PENDING;
-    elsif access[op].loc = PENDING & chosen < op & !PORT_ORDER_BLOCKING then
-      cover "an older blocking operation displaces a waiting one" true;
-      access[op].loc := CANCELLED;
-      op := chosen;
-      access[op].loc := PENDING;
-    else
-      access[chosen].loc := CANCELLED;
-    end;
-  end;
-
-  -- Cancel everything younger than the blocking operation
-  if op != NONE then
-    for s: seq_t do
-      if in_flight(s) & s != op then
-        if s > op | (PORT_ORDER_BLOCKING & (access[s].loc = M1 | access[s].loc = WAITING) & blocks(s)) then
-          if access[s].loc = C0 | access[s].loc = M1 | access[s].loc = REPLAY | access[s].loc = WAITING then
-            access[s].loc := CANCELLED;
-          end;
-          if replay[access[s].port] = s then replay[access[s].port] := NONE; end;
-        end;
-      end;
-    end;
-  end;
-
-  -- Collect bank claims for this edge
-  for s: seq_t do
+    at_c0[s] := false;
+    at_edge[s] := false;
     claiming[s] := false;
     wins[s] := false;
+    ordered[s] := false;
+    full[s] := false;
+    waits[s] := false;
+    touched[s] := false;
     if in_flight(s) then
       if access[s].kind = LOAD & (access[s].loc = C0 | replay[access[s].port] = s) then
-        claiming[s] := true;
+        at_c0[s] := true;
       end;
       if access[s].kind = STORE & (access[s].loc = M1 | access[s].loc = WAITING) then
-        claiming[s] := true;
+        at_edge[s] := true;
       end;
-    end;
-  end;
-
-  if op != NONE then
-    if access[op].loc = RUNNING then
-      assert forall s: seq_t do !claiming[s] endforall "bank claimed while a blocking operation runs";
+      claiming[s] := at_c0[s] | at_edge[s] | held_before[s];
     end;
   end;
 
@@ -380,13 +387,122 @@ begin
   end;
 
   for s: seq_t do
-    if claiming[s] & wins[s] & access[s].kind = LOAD & access[s].losses > 0 then
-      if exists t: seq_t do claiming[t] & !wins[t] & t > s & access[t].kind = STORE & access[t].port != access[s].port endexists then
+    if at_c0[s] & wins[s] & access[s].lost then
+      if exists t: seq_t do at_edge[t] & !wins[t] & t > s & access[t].port != access[s].port endexists then
         cover "held load keeps its bank from a younger store of the other port" true;
       end;
     end;
-    if claiming[s] & !wins[s] & access[s].kind = STORE then
+    if at_edge[s] & !wins[s] then
       cover "store yields its write edge" true;
+    end;
+  end;
+
+  -- Cancel M1 accesses behind an older held access of their own port, or behind an older held
+  -- or waiting access of either port that they can meet on state. Posts take write-buffer
+  -- entries oldest first.
+  free := WB_ENTRIES - wb_used;
+  for s: seq_t do
+    if in_flight(s) then
+      if access[s].loc = M1 then
+        for t: seq_t do
+          if held_before[t] & t < s then
+            if access[t].port = access[s].port & access[t].loc != WAITING then
+              ordered[s] := true;
+            end;
+            if meet(t, s, may_reach_port(t)) then
+              ordered[s] := true;
+              if !same_set(access[t].addr, access[s].addr) then
+                cover "held access keeps a post or miss of another set behind it" true;
+              else
+                cover "held access keeps an access of its set behind it" true;
+              end;
+            end;
+          end;
+          if access[t].loc = M1 & t < s & waits[t] & meet(t, s, reaches_port(t) | ordered[t]) then
+            ordered[s] := true;
+            cover "waiting access keeps a younger one of the same M1 behind it" true;
+          end;
+        end;
+        if !ordered[s] & external(access[s].addr) &
+           exists t: seq_t do held_before[t] & t < s & external(access[t].addr) & access[t].port != access[s].port endexists then
+          cover "external access in M1 passes an older held external access" true;
+        end;
+      end;
+      if at_edge[s] & wins[s] & !ordered[s] & posts(s) then
+        if free = 0 then
+          full[s] := true;
+        else
+          free := free - 1;
+        end;
+      end;
+      waits[s] := ordered[s] | full[s] | (access[s].loc = M1 & access[s].kind = LOAD & blocks(s)) |
+        (at_edge[s] & !wins[s]);
+    end;
+  end;
+
+  for s: seq_t do
+    if ordered[s] then
+      access[s].loc := CANCELLED;
+    end;
+  end;
+
+  -- Find the oldest blocking operation of each port in M1 and in waiting stores
+  for p: port_t do
+    candidate[p] := NONE;
+  end;
+  for s: seq_t do
+    if in_flight(s) then
+      if (access[s].loc = M1 & access[s].kind = LOAD & blocks(s)) | full[s] then
+        assert op = NONE | access[op].loc != RUNNING "access in M1 while a blocking operation runs";
+        if candidate[access[s].port] = NONE then
+          candidate[access[s].port] := s;
+        end;
+      end;
+    end;
+  end;
+
+  chosen := candidate[0];
+  if candidate[1] != NONE then
+    if chosen = NONE then
+      chosen := candidate[1];
+    elsif candidate[1] < chosen & !PORT_ORDER_BLOCKING then
+      chosen := candidate[1];
+    end;
+  end;
+
+  -- The order rules cancel the younger of two accesses that could both block, so neither two
+  -- operations in one cycle nor an operation older than a pending one can be found
+  assert candidate[0] = NONE | candidate[1] = NONE "two blocking operations found in one cycle";
+  assert chosen = NONE | op = NONE | chosen > op "blocking operation found behind a younger one";
+
+  -- Keep one blocking operation, the oldest
+  if chosen != NONE then
+    if op = NONE then
+      op := chosen;
+      op_age := 0;
+      access[op].loc := PENDING;
+    else
+      access[chosen].loc := CANCELLED;
+    end;
+  end;
+
+  -- Cancel everything younger than the blocking operation
+  if op != NONE then
+    for s: seq_t do
+      if in_flight(s) & s != op then
+        if s > op | (PORT_ORDER_BLOCKING & ((access[s].loc = M1 & access[s].kind = LOAD & blocks(s)) | full[s])) then
+          if access[s].loc = C0 | access[s].loc = M1 | access[s].loc = REPLAY | access[s].loc = WAITING then
+            access[s].loc := CANCELLED;
+          end;
+          if replay[access[s].port] = s then replay[access[s].port] := NONE; end;
+        end;
+      end;
+    end;
+  end;
+
+  if op != NONE then
+    if access[op].loc = RUNNING then
+      assert forall s: seq_t do !at_c0[s] & !at_edge[s] endforall "bank claimed while a blocking operation runs";
     end;
   end;
 
@@ -394,6 +510,8 @@ begin
   for s: seq_t do
     if in_flight(s) then
       if access[s].loc = M1 & access[s].kind = LOAD then
+        touched[s] := hit(access[s].addr);
+        touched_line[s] := line_of(access[s].addr);
         return_load(s, access[s].value);
       end;
     end;
@@ -402,17 +520,17 @@ begin
   -- Read at C0 for winning loads, move C0 stores on to M1
   for s: seq_t do
     if in_flight(s) then
-      if claiming[s] & access[s].kind = LOAD then
+      if at_c0[s] & (access[s].loc = C0 | replay[access[s].port] = s) then
         if wins[s] then
           read := 0;
-          if access[s].addr = S0 | access[s].addr = S1 | ((access[s].addr = E0 | access[s].addr = E1) & line_present) then
+          if access[s].addr = S0 | hit(access[s].addr) then
             read := ram[access[s].addr];
           end;
           access[s].value := read;
           access[s].loc := M1;
         else
           if access[s].loc = C0 then access[s].loc := REPLAY; end;
-          access[s].losses := (access[s].losses = 2) ? 2 : access[s].losses + 1;
+          access[s].lost := true;
         end;
       elsif access[s].kind = STORE & (access[s].loc = C0 | replay[access[s].port] = s) then
         access[s].loc := M1;
@@ -422,13 +540,22 @@ begin
 
   -- Write winning stores, hold the others with their data
   for s: seq_t do
-    if claiming[s] & access[s].kind = STORE then
+    if at_edge[s] & (access[s].loc = M1 | access[s].loc = WAITING) then
       if wins[s] then
+        touched[s] := hit(access[s].addr);
+        touched_line[s] := line_of(access[s].addr);
         write_store(s);
       else
         access[s].loc := WAITING;
-        access[s].losses := (access[s].losses = 2) ? 2 : access[s].losses + 1;
+        access[s].lost := true;
       end;
+    end;
+  end;
+
+  -- Apply the line state updates of this edge oldest first
+  for s: seq_t do
+    if touched[s] then
+      touch_line(touched_line[s], s);
     end;
   end;
 
@@ -442,10 +569,14 @@ begin
       end;
       if op_age = OP_CYCLES & (access[op].kind = LOAD | wb_used < WB_ENTRIES) then
         if access[op].kind = LOAD then
-          if access[op].addr != UC then
-            line_present := true;
+          reach_port(op);
+          present[line_of(access[op].addr)] := true;
+          touch_line(line_of(access[op].addr), op);
+          if line_of(access[op].addr) = LINE_E then
             ram[E0] := ext[E0];
             ram[E1] := ext[E1];
+          else
+            ram[F1] := ext[F1];
           end;
           return_load(op, ext[access[op].addr]);
         else
@@ -463,6 +594,13 @@ begin
 
   if drain & wb_used > 0 then
     wb_used := wb_used - 1;
+  end;
+
+  -- Forget the order of retired effects once nothing is in flight
+  if quiescent() then
+    line_seq[LINE_E] := NONE;
+    line_seq[LINE_F] := NONE;
+    port_seq := NONE;
   end;
 
   -- Count cycles in which nothing in flight completes
@@ -489,7 +627,7 @@ begin
   end;
 end;
 
-ruleset line_start: boolean; wb_start: wb_t do
+ruleset e_start: boolean; wb_start: wb_t do
   startstate "reset"
   begin
     for s: seq_t do
@@ -499,7 +637,7 @@ ruleset line_start: boolean; wb_start: wb_t do
       undefine access[s].addr;
       undefine access[s].value;
       undefine access[s].expect;
-      undefine access[s].losses;
+      undefine access[s].lost;
     end;
     next_seq := 0;
     gnt[0] := true;
@@ -507,20 +645,23 @@ ruleset line_start: boolean; wb_start: wb_t do
     op := NONE;
     op_age := 0;
     idle_cycles := 0;
-    line_present := line_start;
+    present[LINE_E] := e_start;
+    present[LINE_F] := true;
+    line_seq[LINE_E] := NONE;
+    line_seq[LINE_F] := NONE;
+    port_seq := NONE;
     wb_used := wb_start;
     undefine ram;
     undefine ext;
     undefine ref_alt;
     for a: addr_t do
       ref[a] := 0;
+      ext[a] := 0;
     end;
     ram[S0] := 0;
-    ram[S1] := 0;
-    ext[E0] := 0;
-    ext[E1] := 0;
-    ext[UC] := 0;
-    if line_start then
+    ram[F1] := 0;
+    undefine ext[S0];
+    if e_start then
       ram[E0] := 0;
       ram[E1] := 0;
     end;

@@ -8,7 +8,9 @@ MODEL_TIMEOUT ?= 300
 MODEL_CC ?= cc
 MODEL_CFLAGS := -std=gnu11 -O2 -mcx16
 RUMUR ?= rumur
-RUMUR_FLAGS := --deadlock-detection stuck --pack-state off --colour off
+# Checker threads, 0 for every hardware thread
+MODEL_THREADS ?= 0
+RUMUR_FLAGS := --deadlock-detection stuck --pack-state off --colour off --threads $(MODEL_THREADS)
 
 # Fail unless the checker and a C compiler are installed
 define model_tools
