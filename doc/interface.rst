@@ -1696,18 +1696,33 @@ the edge at which it takes effect.
 * an older access of its own port waits in a held entry, whatever the two
   accesses are, so that each port returns its load data in grant order
 * an older access of either port waits in a held entry, and either the
-  access in M1 is a register access or records a fault, or both accesses
-  are external
+  access in M1 is a register access or records a fault, or the two
+  accesses meet (see below)
 * an older access in the same M1 is cancelled, and the younger one is a
-  register access, records a fault, or is external like the older one
+  register access, records a fault, or meets it
 * the older access in the same M1 writes a register, or each of the two
   accesses is a register access or records a fault (a register read
   behind an older fault included)
 * an older register store waits in a held entry, whatever the younger
   access is
 * an older store in the same M1 loses its write edge, and the younger one
-  is external like the older one, since the store then waits in a held
-  entry from the next cycle
+  meets it, since the store then waits in a held entry from the next cycle
+
+Two external accesses meet when they can reach the same line state or both
+reach the write queue and the shared-memory port:
+
+* their addresses have the same set index at the current cache size,
+  whether or not they are cacheable (at size 0 every address has set
+  index 0), or
+* the younger access misses or is uncacheable (a load that blocks, or a
+  store that is posted), and the older one is a load, a store that was
+  cancelled, or a store that is posted.
+
+The second case keeps posts and the reads of misses and uncached loads in
+grant order at the write queue and the shared-memory port. A held load
+counts there whatever its set, because it may still miss when it runs
+again, while a store hit that waits for its write edge never reaches the
+port.
 
 A store that is cancelled in M1 still claims its banks at the edge that
 ends its M1, so no younger access can take them there, and it then runs
@@ -1720,7 +1735,8 @@ there, so a held store cannot be overtaken at its bank while it runs C0
 and M1 again.
 Effects of two accesses in one M1 (line state updates, posts, faults)
 are applied oldest first. Accesses of the SRAM part that record no fault
-are cancelled for this only behind a register write, so a bank conflict
+are cancelled for this only behind a register write, and cache hits only
+behind a register write or an access of their own set, so a bank conflict
 between them still delays only the younger access.
 
 The design targets for throughput are these:
@@ -1728,14 +1744,16 @@ The design targets for throughput are these:
 * Each port takes one access per cycle, and loads of the SRAM part and
   cache hits return in M2 without a stall, as long as no two claims meet on
   one bank at one edge.
-* A bank conflict delays only the younger access, by one cycle.
+* A bank conflict delays only the younger access, by one cycle, in the
+  SRAM part and for cache hits.
 
 The cancellations above delay accesses beyond these targets in three cases:
 an access in M1 beside an older register write or fault, a younger access
-of the same port behind a held one, and external accesses of either port
-behind an older external access that lost a bank. The second target
-therefore holds for the SRAM part, while a conflict between two external
-accesses can also delay the next external accesses of both ports.
+of the same port behind a held one, and an external access of either port
+behind an older held external access that it meets. For example, when two
+store hits of different sets conflict on a bank, later hits of other sets
+pass the held store, while a hit of the held store's set is cancelled and
+returns two cycles late.
 
 Controller data ports
 ---------------------
@@ -1813,6 +1831,10 @@ Held accesses follow a few further rules, each of which the protocol models
   bank.
 * An access that claims two banks and loses one still takes the other at
   that edge, which only delays younger accesses.
+* An external access in M1 is cancelled behind an older held access of its
+  set even when the two claim no common bank. Otherwise a younger hit can
+  update the set's replacement bit before the older access, which then
+  selects the wrong victim on the next miss.
 
 .. list-table::
    :header-rows: 1
