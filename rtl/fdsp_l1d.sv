@@ -119,6 +119,7 @@ module fdsp_l1d
       .sched_b(sched_b),
       .bank(bank),
       .seq(seq),
+      .cfg(cfg),
       .stall(l1d_stall)
   );
 

@@ -11,6 +11,7 @@ module fdsp_l1d_bank_arb
     fdsp_l1d_sched_if.arb sched_b,
     fdsp_l1d_bank_if.arb bank,
     fdsp_l1d_seq_if.ports seq,
+    fdsp_l1d_cfg_if.user cfg,
     output logic stall
 );
 
@@ -84,7 +85,9 @@ module fdsp_l1d_bank_arb
   logic [2*SLOTS-1:0] held_write;
   logic [2*SLOTS-1:0] held_ext;
   logic [2*SLOTS-1:0] held_reg_write;
+  logic [2*SLOTS-1:0] held_reach;
   logic [2*SLOTS-1:0][AGE_BITS-1:0] held_age;
+  set_t [2*SLOTS-1:0] held_set;
 
   // Replay choice
   logic [PORTS-1:0] replay_ready;
@@ -103,7 +106,12 @@ module fdsp_l1d_bank_arb
   logic [PORTS-1:0] m1_edge;
   logic [PORTS-1:0] m1_post;
   logic [PORTS-1:0] m1_block;
+  set_t [PORTS-1:0] m1_set;
+  logic [PORTS-1:0][2*SLOTS-1:0] same_set;
+  logic m1_same_set;
   logic [PORTS-1:0] replay_older_any;
+  logic [PORTS-1:0] held_cancel_any;
+  logic [PORTS-1:0] held_cancel_post;
   logic [PORTS-1:0] held_cancel;
   logic [PORTS-1:0] m1_waits;
   logic [PORTS-1:0] m1_first;
@@ -227,8 +235,12 @@ module fdsp_l1d_bank_arb
       held_ext[SLOTS+j] = sched_b.slot_ext[j];
       held_reg_write[j] = sched_a.slot_reg[j] && sched_a.slot_we[j];
       held_reg_write[SLOTS+j] = sched_b.slot_reg[j] && sched_b.slot_we[j];
+      held_reach[j] = held_replay[j] || (held_write[j] && sched_a.slot_post[j]);
+      held_reach[SLOTS+j] = held_replay[SLOTS+j] || (held_write[SLOTS+j] && sched_b.slot_post[j]);
       held_age[j] = sched_a.slot_age[j];
       held_age[SLOTS+j] = sched_b.slot_age[j];
+      held_set[j] = set_of(cfg.size_code, sched_a.slot_addr[j]);
+      held_set[SLOTS+j] = set_of(cfg.size_code, sched_b.slot_addr[j]);
     end
   end
 
@@ -295,25 +307,48 @@ module fdsp_l1d_bank_arb
   assign m1_first[PORT_A] = older(m1_age[PORT_A], m1_age[PORT_B]);
   assign m1_first[PORT_B] = !m1_first[PORT_A];
 
+  // Compare sets at the current size, since a held entry can outlive a size change
+  assign m1_set[PORT_A] = set_of(cfg.size_code, sched_a.m1_addr);
+  assign m1_set[PORT_B] = set_of(cfg.size_code, sched_b.m1_addr);
+  assign m1_same_set = m1_set[PORT_A] == m1_set[PORT_B];
+
+  always_comb begin
+    for (int p = 0; p < PORTS; p++) begin
+      for (int s = 0; s < 2 * SLOTS; s++) begin
+        same_set[p][s] = held_set[s] == m1_set[p];
+      end
+    end
+  end
+
   // Cancel behind an older held access: of the own port for response order, of either port
-  // when the M1 access is a register access or faults, or when both are external. A held
-  // register store holds back every younger access, SRAM part included, because its write
-  // (SIZE, protection, attributes) must apply to every access granted after it.
+  // when the M1 access is a register access or faults, or when both are external and meet on a
+  // set or on the way to the shared memory. A held register store holds back every younger
+  // access, SRAM part included, because its write (SIZE, protection, attributes) must apply to
+  // every access granted after it.
   always_comb begin
     for (int p = 0; p < PORTS; p++) begin
       replay_older_any[p] = 1'b0;
-      held_cancel[p] = 1'b0;
+      held_cancel_any[p] = 1'b0;
+      held_cancel_post[p] = 1'b0;
       for (int s = 0; s < 2 * SLOTS; s++) begin
         if (held_replay[s] && older(held_age[s], m1_age[p])) begin
           replay_older_any[p] = 1'b1;
-          if (s / SLOTS == p) held_cancel[p] = 1'b1;
+          if (s / SLOTS == p) held_cancel_any[p] = 1'b1;
         end
-        if ((held_replay[s] || held_write[s]) && older(held_age[s], m1_age[p]) &&
-            (m1_side[p] || (m1_ext[p] && held_ext[s]) || held_reg_write[s])) begin
-          held_cancel[p] = 1'b1;
+        if ((held_replay[s] || held_write[s]) && older(held_age[s], m1_age[p])) begin
+          if (m1_side[p] || held_reg_write[s] || (m1_ext[p] && held_ext[s] && same_set[p][s])) begin
+            held_cancel_any[p] = 1'b1;
+          end
+          if (m1_ext[p] && held_ext[s] && held_reach[s]) held_cancel_post[p] = 1'b1;
         end
       end
-      held_cancel[p] = held_cancel[p] && m1_valid[p];
+    end
+  end
+
+  // Only the miss decision comes late in M1, so it joins the early terms last
+  always_comb begin
+    for (int p = 0; p < PORTS; p++) begin
+      held_cancel[p] = m1_valid[p] && (held_cancel_any[p] || (held_cancel_post[p] && m1_post[p]));
     end
   end
 
@@ -335,7 +370,8 @@ module fdsp_l1d_bank_arb
       other = p == PORT_A ? 1'b1 : 1'b0;
       order_cancel[p] = held_cancel[p];
       if (m1_valid[p] && m1_valid[other] && m1_first[other]) begin
-        if (m1_waits[other] && (m1_side[p] || (m1_ext[p] && m1_ext[other]))) begin
+        if (m1_waits[other] && (m1_side[p] || (m1_ext[p] && m1_ext[other] && (m1_same_set ||
+            (m1_post[p] && (m1_post[other] || held_cancel[other])))))) begin
           order_cancel[p] = 1'b1;
         end
         if (m1_reg_write[other] || (m1_side[other] && m1_side[p])) order_cancel[p] = 1'b1;

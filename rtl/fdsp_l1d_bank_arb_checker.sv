@@ -19,6 +19,9 @@ module fdsp_l1d_bank_arb_checker
     input logic [2*SLOTS-1:0][SEQ_BITS:0] held_age,
     input logic [2*SLOTS-1:0][BANKS-1:0] held_claim,
     input logic [2*SLOTS-1:0] held_ext,
+    input logic [2*SLOTS-1:0] held_post,
+    input logic [2*SLOTS-1:0][31:3] held_addr,
+    input logic [2:0] size_code,
     input logic [2*SLOTS-1:0] held_reg_write,
     input logic [SLOTS-1:0] slot_valid_a,
     input logic [SLOTS-1:0] slot_valid_b,
@@ -39,6 +42,8 @@ module fdsp_l1d_bank_arb_checker
     input logic [PORTS-1:0][SEQ_BITS:0] m1_age,
     input logic [PORTS-1:0] m1_we,
     input logic [PORTS-1:0] m1_ext,
+    input logic [PORTS-1:0] m1_post,
+    input logic [PORTS-1:0][31:3] m1_addr,
     input logic [PORTS-1:0] m1_reg,
     input logic [PORTS-1:0] m1_fault,
     input logic [PORTS-1:0] m1_edge,
@@ -62,7 +67,9 @@ module fdsp_l1d_bank_arb_checker
   logic [PORTS-1:0] effect;
   logic [PORTS-1:0] side;
   logic [PORTS-1:0] older_held_any;
-  logic [PORTS-1:0] older_held_ext;
+  logic [PORTS-1:0] older_held_set;
+  logic [PORTS-1:0] older_held_port;
+  logic m1_same_set;
   logic [PORTS-1:0] older_held_reg_write;
   logic [PORTS-1:0] older_own_replay;
   logic [PORTS-1:0] older_in_m1;
@@ -126,6 +133,7 @@ module fdsp_l1d_bank_arb_checker
   end
 
   assign window = start || op_state == OP_RUNNING;
+  assign m1_same_set = set_of(size_code, m1_addr[0]) == set_of(size_code, m1_addr[1]);
 
   // Find older held and same-M1 accesses of each M1 access
   always_comb begin
@@ -133,13 +141,17 @@ module fdsp_l1d_bank_arb_checker
       effect[p] = m1_valid[p] && !m1_cancel[p];
       side[p] = m1_reg[p] || m1_fault[p];
       older_held_any[p] = 1'b0;
-      older_held_ext[p] = 1'b0;
+      older_held_set[p] = 1'b0;
+      older_held_port[p] = 1'b0;
       older_held_reg_write[p] = 1'b0;
       older_own_replay[p] = 1'b0;
       for (int s = 0; s < 2 * SLOTS; s++) begin
         if ((held_replay[s] || held_write[s]) && earlier(grant_seq, held_age[s], m1_age[p])) begin
           older_held_any[p] = 1'b1;
-          if (held_ext[s]) older_held_ext[p] = 1'b1;
+          if (held_ext[s] && set_of(size_code, held_addr[s]) == set_of(size_code, m1_addr[p])) begin
+            older_held_set[p] = 1'b1;
+          end
+          if (held_ext[s] && (held_replay[s] || held_post[s])) older_held_port[p] = 1'b1;
           if (held_reg_write[s]) older_held_reg_write[p] = 1'b1;
           if (held_replay[s] && s / SLOTS == p) older_own_replay[p] = 1'b1;
         end
@@ -218,25 +230,31 @@ module fdsp_l1d_bank_arb_checker
   cancel_or_block :
   assert property (@(posedge clk) disable iff (!rst_n) (m1_cancel & m1_blocked) == '0);
 
-  // Register accesses and faults wait for every older held access, external accesses for every
-  // older held external one
+  // Register accesses and faults wait for every older held access. External accesses wait for
+  // an older held external one of their set, and misses, posts and uncached accesses for one
+  // that can still reach the shared memory.
   for (genvar p = 0; p < PORTS; p++) begin : g_order
     side_effect_behind_held :
     assert property (@(posedge clk) disable iff (!rst_n)
         spans_ok && effect[p] && side[p] |-> !older_held_any[p]);
 
-    external_effect_behind_held :
+    external_effect_behind_held_set :
     assert property (@(posedge clk) disable iff (!rst_n)
-        spans_ok && effect[p] && m1_ext[p] |-> !older_held_ext[p]);
+        spans_ok && effect[p] && m1_ext[p] |-> !older_held_set[p]);
+
+    external_port_behind_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        spans_ok && effect[p] && m1_ext[p] && m1_post[p] |-> !older_held_port[p]);
 
     any_effect_behind_held_register_write :
     assert property (@(posedge clk) disable iff (!rst_n)
         spans_ok && effect[p] |-> !older_held_reg_write[p]);
 
-    // Same M1: the younger waits for an older one of its class that does not take effect now
+    // Same M1: the younger waits for an older one that does not take effect now where they meet
     external_behind_waiting_m1 :
     assert property (@(posedge clk) disable iff (!rst_n)
-        spans_ok && older_in_m1_waits[p] && m1_ext[p] && m1_ext[1-p] |-> !effect[p]);
+        spans_ok && older_in_m1_waits[p] && m1_ext[p] && m1_ext[1-p] &&
+        (m1_same_set || (m1_post[p] && (m1_post[1-p] || m1_cancel[1-p]))) |-> !effect[p]);
 
     side_behind_waiting_m1 :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -256,6 +274,15 @@ module fdsp_l1d_bank_arb_checker
         spans_ok && m1_valid[p] && m1_cancel[p] && !m1_ext[p] && !side[p] |->
         older_own_replay[p] || older_held_reg_write[p] || accept != '0 ||
         (older_in_m1[p] && m1_reg[1-p] && m1_we[1-p]));
+
+    // A cache hit is held back for order only by its own port, a register write, a blocking
+    // operation or an older access of its set
+    hit_not_held_for_order :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        spans_ok && m1_valid[p] && m1_cancel[p] && m1_ext[p] && !m1_post[p] && !side[p] |->
+        older_own_replay[p] || older_held_reg_write[p] || older_held_set[p] || accept != '0 ||
+        (older_in_m1[p] && m1_reg[1-p] && m1_we[1-p]) ||
+        (older_in_m1_waits[p] && m1_ext[1-p] && m1_same_set));
   end
 
   // Write buffer entries
@@ -282,6 +309,9 @@ bind fdsp_l1d_bank_arb fdsp_l1d_bank_arb_checker #(
     .held_age(held_age),
     .held_claim({sched_b.slot_claim, sched_a.slot_claim}),
     .held_ext(held_ext),
+    .held_post({sched_b.slot_post, sched_a.slot_post}),
+    .held_addr({sched_b.slot_addr, sched_a.slot_addr}),
+    .size_code(cfg.size_code),
     .held_reg_write({sched_b.slot_reg & sched_b.slot_we, sched_a.slot_reg & sched_a.slot_we}),
     .slot_valid_a(sched_a.slot_valid),
     .slot_valid_b(sched_b.slot_valid),
@@ -302,6 +332,8 @@ bind fdsp_l1d_bank_arb fdsp_l1d_bank_arb_checker #(
     .m1_age({sched_b.m1_age, sched_a.m1_age}),
     .m1_we({sched_b.m1_we, sched_a.m1_we}),
     .m1_ext({sched_b.m1_ext, sched_a.m1_ext}),
+    .m1_post({sched_b.m1_post, sched_a.m1_post}),
+    .m1_addr({sched_b.m1_addr, sched_a.m1_addr}),
     .m1_reg({sched_b.m1_reg, sched_a.m1_reg}),
     .m1_fault({sched_b.m1_fault, sched_a.m1_fault}),
     .m1_edge({sched_b.m1_edge, sched_a.m1_edge}),
