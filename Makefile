@@ -36,6 +36,7 @@ include dv/tests.mk
 include dv/l1d/tests.mk
 include dv/l1d/tests_directed.mk
 include dv/l1d/tests_review2.mk
+include dv/l1d/tests_conflict.mk
 
 .PHONY: all lint elab synth pnr test mutants model clean FORCE
 .DELETE_ON_ERROR:

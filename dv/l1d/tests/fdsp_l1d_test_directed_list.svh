@@ -7,6 +7,7 @@
 `include "fdsp_l1d_test_reset.svh"
 `include "fdsp_l1d_test_protocol.svh"
 `include "fdsp_l1d_test_review2.svh"
+`include "fdsp_l1d_test_conflict.svh"
 
 // Run a directed test by name, and say whether the name is one of them
 task automatic run_directed_test(string name, output bit known);

@@ -460,6 +460,6 @@ task automatic run_review2_test(string name, output bit known);
     "review2_wbuf_yield": test_review2_wbuf_yield();
     "review2_conflict_external": test_review2_conflict_external();
     "review2_reset_inflight": test_review2_reset_inflight();
-    default: known = 1'b0;
+    default: run_conflict_test(name, known);
   endcase
 endtask
