@@ -330,8 +330,8 @@ task automatic conflict_case(string label, logic [31:0] stores[2], logic [31:0] 
   expect_grant(PORT_A, t + 1, 1'b0, loads_a[0]);
   expect_grant(PORT_B, t + 1, 1'b0, loads_b[0]);
 
-  // Print each access's delay beyond its unstalled timing. Only the timed case checks the delays,
-  // against the claim rule, because the conflict target is stated for the SRAM part alone.
+  // Print each access's delay beyond its unstalled timing. A timed case has checked every grant
+  // and every return against the claim rule, so only the younger store waits, by one cycle.
   for (int port = 0; port < PORTS; port++) begin
     int load_index;
     port_accesses(port, t, last, asked, granted, kinds, addresses);
@@ -357,7 +357,12 @@ task automatic conflict_case(string label, logic [31:0] stores[2], logic [31:0] 
       end
     end
   end
-  if (timed) timing_figures(label);
+  if (timed) begin
+    timing_figures(label);
+    directed_check(timing_losses == 1,
+                   $sformatf("%s: %0d bank conflicts by the claim rule, the case has one", label,
+                             timing_losses));
+  end
 endtask
 
 task automatic test_review2_conflict_external();
@@ -374,7 +379,7 @@ task automatic test_review2_conflict_external();
   loads_b = '{sram_addr(25), sram_addr(45)};
   conflict_case("SRAM part", stores, loads_a, loads_b, 1'b1);
 
-  // Every line hit, each in its own set
+  // Every line hit, each in its own set, with the same one-cycle target
   cache_on(SIZE_32K);
   for (int line_index = 0; line_index < 6; line_index++)
     load(PORT_A, external_addr(CACHED_REGION, 0, line_index, 0));
@@ -385,7 +390,7 @@ task automatic test_review2_conflict_external();
   directed_check(line_way(loads_a[0]) >= 0 && line_way(loads_a[1]) >= 0 && line_way(loads_b[0]) >= 0 &&
                  line_way(loads_b[1]) >= 0 && line_way(stores[0]) >= 0 && line_way(stores[1]) >= 0,
                  "a line of the external case is not cached");
-  conflict_case("external hits", stores, loads_a, loads_b, 1'b0);
+  conflict_case("external hits", stores, loads_a, loads_b, 1'b1);
 endtask
 
 // Reset with a load in flight and a store waiting after yielding
