@@ -312,3 +312,24 @@ specification alone. RAM window offsets 0x000, 0x008 and 0x018 lie in banks 0, 1
      - minor
      - No load data follows a reset for a load granted before it, and a store that had not taken effect may or may not have written
      - ``l1d_review2_reset_inflight``
+
+Controller against its plan
+===========================
+
+A reading of the controller's RTL against the design targets of its plan found the case below.
+It is numbered on from the table above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 40
+     - The case of 32 against the plan's target, which states that a bank conflict delays only the younger access by one cycle and covers cache hits as well. The next hits of both ports, of other sets and other banks than the held store, are cancelled behind it and return 2 and 3 cycles late
+     - minor
+     - An external access is cancelled behind an older held or waiting one only where the two meet: the same set index, or a younger miss, post or uncached access behind an older load, cancelled store or posted store. The pipeline model checks that line state of one set and the shared-memory port follow grant order, and a model variant without the set condition fails
+     - ``l1d_review2_conflict_external`` against the claim rule, ``l1d_conflict_same_set``, ``l1d_conflict_port_order``, ``l1d_conflict_same_m1``, ``make model``, ``make model-fault FAULT=ORDER_IGNORES_SET``
