@@ -1753,7 +1753,7 @@ of the same port behind a held one, and an external access of either port
 behind an older held external access that it meets. For example, when two
 store hits of different sets conflict on a bank, later hits of other sets
 pass the held store, while a hit of the held store's set is cancelled and
-returns two cycles late.
+returns at least two cycles late.
 
 Controller data ports
 ---------------------
