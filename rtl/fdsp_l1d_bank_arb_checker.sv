@@ -117,7 +117,9 @@ module fdsp_l1d_bank_arb_checker
     end
   end
 
-  // Find winners younger than a held access that claims the same bank
+  // Find winners younger than a held access that claims the same bank. A held load that runs C0
+  // again claims from C0 in that cycle, decoded afresh, because a size change can move its
+  // address above the SRAM part, where it claims no bank.
   always_comb begin
     for (int b = 0; b < BANKS; b++) begin
       held_first[b] = 1'b1;
@@ -307,7 +309,7 @@ bind fdsp_l1d_bank_arb fdsp_l1d_bank_arb_checker #(
     .held_replay(held_replay),
     .held_write(held_write),
     .held_age(held_age),
-    .held_claim({sched_b.slot_claim, sched_a.slot_claim}),
+    .held_claim(claim[CLAIMANTS-1:CLAIMANTS-2*SLOTS]),
     .held_ext(held_ext),
     .held_post({sched_b.slot_post, sched_a.slot_post}),
     .held_addr({sched_b.slot_addr, sched_a.slot_addr}),
