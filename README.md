@@ -283,7 +283,8 @@ ports. Its chapter of [doc/interface.rst](doc/interface.rst), "L1 data memory co
 `make lint`, `make elab` and `make test` cover the controller beside the cluster: lint runs on its
 shipped build (`rtl/fdsp_l1d.f`), with its checkers (`rtl/fdsp_l1d_checkers.f`) and with the RAM
 macros, and the elaboration check reads it whole. Its testbench is in `dv/l1d/`, with the test
-lists `dv/l1d/tests.mk`, `dv/l1d/tests_directed.mk` and `dv/l1d/tests_review2.mk`. A test is
+lists `dv/l1d/tests.mk`, `dv/l1d/tests_directed.mk`, `dv/l1d/tests_review2.mk` and
+`dv/l1d/tests_conflict.mk`. A test is
 selected by `+TEST`, for example `make build/test/l1d_cache_4k_s1/sim.result`. The Verilator build
 of this testbench is compiled without C++ optimization, because every test is inlined into one
 function. `make model` checks the two protocol models with Rumur and needs the Debian package
@@ -300,12 +301,13 @@ beat of a read two cycles after the request and sent the beats back to back.
 |---|---|---|---|
 | Both ports streaming loads and stores through the SRAM part, through cache hits and through both, under the claim rule | one access per port per cycle, no stall | 200 accesses per port in 200 cycles, 0 stall cycles, 0 low-grant cycles and every load back in two cycles, in all three streams | `make test` (`l1d_targets_stream`) |
 | Bank conflicts in the SRAM part | a conflict delays only the younger access, by one cycle | 16 isolated same-bank load pairs: 16 low-grant cycles, all on the younger port; banks walked in step: 1 conflict, 1 cycle | `make test` (`l1d_targets_conflict`) |
-| Bank conflict between two external store hits | a conflict delays only the younger access, by one cycle | missed: the next external load hits of both ports, which meet on no bank, return 2 cycles late, and port B's second load 3 | `make test` (`l1d_review2_conflict_external`) |
+| Bank conflict between two external store hits of different sets, with load hits of other sets behind them | a conflict delays only the younger access, by one cycle | met in this case: 1 conflict and 1 low-grant cycle, on the younger store's port, and all 4 loads back in two cycles, every grant and return as the claim rule gives, the same figures as the SRAM part | `make test` (`l1d_review2_conflict_external`) |
+| Cache hit of the held store's set behind a conflict | a conflict delays only the younger access, by one cycle | missed: the hit is cancelled and returns 4 cycles after its grant, 2 late, while a hit of another set returns in 2 | `make test` (`l1d_conflict_same_m1`) |
 | Miss penalty beyond the shared memory's latency | reported | 6 cycles for a clean miss, 7 with a dirty victim, 4 for an uncached load | `make test` (`l1d_targets_miss`) |
 | Cached loads of doubleword k on port A and k+4 on port B | reported | 63 conflicts in 68 cycles | `make test` (`l1d_review_28`) |
-| Protocol models | no error, deadlock or unreached cover point | messages: 47,866 states, liveness proved; pipeline: 2,570,312 states; each of the four deliberate faulty variants is caught | `make model` |
+| Protocol models | no error, deadlock or unreached cover point | messages: 47,866 states, liveness proved; pipeline: 1,347,328 states; each of the five deliberate faulty variants is caught (`make model-fault`) | `make model` |
 | Controller mutants | every one killed, at most two waived | 28 rows: 24 killed, 2 proved equivalent (m139, m150), 2 waived (m124, m151) | `make mutants` |
-| Controller tests | every test passes | 66 tests, each in the simulator and in Verilator, all pass | `make test` |
+| Controller tests | every test passes | 69 tests, each in the simulator and in Verilator: 137 of the 138 runs pass, and `l1d_errors_random_s1` fails in the simulator, a listed known failure (see Known issues) | `make test` |
 
 Not yet done for the controller: synthesis, layout and the equivalence check of its netlist,
 formal proofs, line and branch coverage and its cover points. Its constraints and layout
@@ -424,16 +426,26 @@ its reason.
 
 The controller's own known issues and the limits of its checks:
 
-- A bank conflict between two external store hits also delays the next external accesses of both
-  ports, which meet on no bank: 2 cycles for three load hits and 3 for a fourth
-  (`make test`, `l1d_review2_conflict_external`), against the plan's target that a conflict delays
-  only the younger access by one cycle. The delay comes from the cancellations that keep line
-  state and the write queue in grant order, and the target holds for the SRAM part
-  (`l1d_targets_conflict`). No change of the design was tried.
+- After a bank conflict between external accesses, a younger external access is still cancelled
+  behind the held one where the two meet: a hit of the same set index, and a miss, post or
+  uncached access behind a held load of any set or a posted or cancelled store. Such a hit returns
+  2 cycles late (`make test`, `l1d_conflict_same_m1`), against the plan's target that a conflict
+  delays only the younger access by one cycle. The cancellation keeps the LRU and dirty bits of
+  a set, and the requests at the shared-memory port, in grant order. Hits of other sets meet the
+  target (`l1d_review2_conflict_external`). The target is measured in directed cases only, and a
+  random test of external hits with set conflicts on both ports is not yet written.
+- `l1d_errors_random_s1` fails in the simulator and is listed in `dv/known_failures.txt`. A load
+  miss there has a failed fill and a dirty victim whose write line also fails. The reference model
+  records the victim's write error first, while the specification, which the design follows,
+  records the fill error first, because the fill's response comes before the victim's. The case
+  came up when external hits of other sets stopped waiting behind a held external access, which
+  changed the run's timing. The reference model is not changed here, and the Verilator run of the
+  test, with other initial RAM contents, passes.
 - Synthesis, layout, the equivalence check, formal proofs and coverage of the controller are not
   done. Two paths are not measured and are at risk: C0 from the request inputs through the age
   choice of eight claimants and the held entries' standing claims to the RAM pins, and the M1
-  store write enable, which depends on the other port's miss decision in the same cycle.
+  store write enable, which depends on the other port's miss decision in the same cycle and, for
+  a store behind a held external access, on its own.
 - The grant sequence number is 4 bits wide. The bank scheduling checker asserts in every test that
   no access in flight is 8 or more grant cycles old, which is not proved. That the held entries'
   standing claims can never hold back a store that a pending blocking operation waits for is
@@ -452,7 +464,9 @@ The controller's own known issues and the limits of its checks:
   they needed were added to the specification and checked against the RTL afterwards.
 - The protocol models stop at four accesses, leave out errors, protection, registers,
   maintenance, size changes and reset, and let a blocking operation last one cycle
-  ([model/README.rst](model/README.rst)).
+  ([model/README.rst](model/README.rst)). The pipeline model has no uncacheable address, two sets
+  of one line each, and a second line that never misses, so it checks the order at the
+  shared-memory port only for accesses of one line.
 - A port posts at most one store at an edge, so a held store and a store in M1 of one port that
   win their banks together post one after the other. Chains of bank losses add cancellations in M1
   beyond the rules' minimum. Both cost cycles, not data.
