@@ -301,7 +301,7 @@ beat of a read two cycles after the request and sent the beats back to back.
 |---|---|---|---|
 | Both ports streaming loads and stores through the SRAM part, through cache hits and through both, under the claim rule | one access per port per cycle, no stall | 200 accesses per port in 200 cycles, 0 stall cycles, 0 low-grant cycles and every load back in two cycles, in all three streams | `make test` (`l1d_targets_stream`) |
 | Bank conflicts in the SRAM part | a conflict delays only the younger access, by one cycle | 16 isolated same-bank load pairs: 16 low-grant cycles, all on the younger port; banks walked in step: 1 conflict, 1 cycle | `make test` (`l1d_targets_conflict`) |
-| Bank conflict between two external store hits of different sets, with load hits of other sets behind them | a conflict delays only the younger access, by one cycle | met in this case: 1 conflict and 1 low-grant cycle, on the younger store's port, and all 4 loads back in two cycles, every grant and return as the claim rule gives, the same figures as the SRAM part | `make test` (`l1d_review2_conflict_external`) |
+| Bank conflict between two external store hits of different sets, with load hits of other sets behind them | a conflict delays only the younger access, by one cycle | met in this case: 1 conflict and 1 low-grant cycle, on the younger store's port, so port B's second load is granted a cycle late, and all 4 loads return two cycles after their grant, every grant and return as the claim rule gives, the same figures as the SRAM part | `make test` (`l1d_review2_conflict_external`) |
 | Cache hit of the held store's set behind a conflict | a conflict delays only the younger access, by one cycle | missed: the hit is cancelled and returns 4 cycles after its grant, 2 late, while a hit of another set returns in 2 | `make test` (`l1d_conflict_same_m1`) |
 | Miss penalty beyond the shared memory's latency | reported | 6 cycles for a clean miss, 7 with a dirty victim, 4 for an uncached load | `make test` (`l1d_targets_miss`) |
 | Cached loads of doubleword k on port A and k+4 on port B | reported | 63 conflicts in 68 cycles | `make test` (`l1d_review_28`) |
