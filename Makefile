@@ -39,6 +39,7 @@ include dv/l1d/tests_review2.mk
 include dv/l1d/tests_review3.mk
 include dv/sys/tests.mk
 include dv/l1d/tests_cover.mk
+include dv/l1d/tests_conflict.mk
 
 .PHONY: all lint elab synth pnr test mutants model clean FORCE
 .DELETE_ON_ERROR:

@@ -275,8 +275,8 @@ specification alone. RAM window offsets 0x000, 0x008 and 0x018 lie in banks 0, 1
    * - 32
      - Two external store hits to doubleword 3 of two lines, granted in one cycle, meet on banks 3 and 7. Port B's store waits, and the next external hits of both ports, which meet on no bank, are cancelled behind it and return two cycles late
      - serious
-     - None in the design. The cancellation keeps line state and the write queue in grant order, and narrowing it to one set would let writes of different lines leave out of grant order. The specification states that the conflict target holds for the SRAM part, and the external figure is listed among the known issues
-     - ``l1d_review2_conflict_external`` measures the delays
+     - The cancellation keeps line state and the write queue in grant order. Narrowed to one set alone, it would let writes of different lines leave out of grant order, so it is narrowed to accesses that meet on a set or at the shared-memory port (see 40)
+     - ``l1d_review2_conflict_external`` checks the delays against the claim rule
    * - 33
      - The rule for two accesses of one M1 could be read so that a FAULT_INFO read beside an older faulting access is not cancelled and returns the record without the fault
      - minor
@@ -312,3 +312,24 @@ specification alone. RAM window offsets 0x000, 0x008 and 0x018 lie in banks 0, 1
      - minor
      - No load data follows a reset for a load granted before it, and a store that had not taken effect may or may not have written
      - ``l1d_review2_reset_inflight``
+
+Controller against its plan
+===========================
+
+A reading of the controller's RTL against the design targets of its plan found the case below.
+It is numbered on from the table above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 40
+     - The case of 32 against the plan's target, which states that a bank conflict delays only the younger access by one cycle and covers cache hits as well. The next hits of both ports, of other sets and other banks than the held store, are cancelled behind it and return 2 and 3 cycles late
+     - minor
+     - An external access is cancelled behind an older held or waiting one only where the two meet: the same set index, or a younger miss, post or uncached access behind an older load, cancelled store or posted store. The pipeline model checks that line state of one set and the shared-memory port follow grant order, and a model variant without the set condition fails
+     - ``l1d_review2_conflict_external`` against the claim rule, ``l1d_conflict_same_set``, ``l1d_conflict_port_order``, ``l1d_conflict_same_m1``, ``make model``, ``make model-fault FAULT=ORDER_IGNORES_SET``
