@@ -129,7 +129,8 @@ Accesses take effect in the memory in the order of their grant cycles, across
 both ports. Only the order of an A and a B transfer granted in the same cycle
 is free. A memory that queues a granted access behind a bank conflict must
 still make it take effect before any access granted in a later cycle on
-either port.
+either port. A reset can cut this short for stores (see Interrupts and
+reset).
 
 While ``l1d_stall`` is high the cluster is in a stall cycle (see Pipeline). A
 grant in a stall cycle still transfers the request.
@@ -157,6 +158,15 @@ values given under Control registers. After reset the cluster fetches from
 ``{boot_addr, 9'b0}``, the reset vector. The memories must drop requests that
 are still outstanding when reset is asserted, because the cluster's counters
 restart from zero.
+
+A store granted before reset has transferred, but the memory may still hold
+it when reset is asserted, for example while it waits for its bank or behind
+a blocking operation. Such a store may or may not take effect, so after the
+reset its bytes can hold either their old or their new value. The data
+memory's own specification says which stores can be left this way (for
+``fdsp_l1d``, see Controller reset). Every other store granted before reset
+has taken effect. If you must know the outcome, store the bytes again after
+reset.
 
 Pipeline
 ========
@@ -2372,10 +2382,15 @@ and the fault record to empty. The data and tag RAMs keep their contents.
 Posted stores still in the write buffer are lost. Reset also drops every
 access in flight: no ``dX_rvalid`` follows the reset for a load granted
 before it, and a store granted before the reset that had not yet taken
-effect may or may not have written its bank. Requests outstanding on
-the shared-memory port at reset are abandoned, and the shared-memory side
-must drop them and their responses, because the controller's count of
-outstanding requests restarts at zero.
+effect may or may not have written its bank. A store takes effect at the
+edge at which it wins its banks (see Pipeline and bank order), so this
+applies to a store whose M1 ends at the first rising edge with ``rst_n``
+low, and to a store still waiting in a held entry at that edge after losing
+its write edge or behind a blocking operation. Every other store granted
+before the reset has written its bank or taken its write buffer entry.
+Requests outstanding on the shared-memory port at reset are abandoned, and
+the shared-memory side must drop them and their responses, because the
+controller's count of outstanding requests restarts at zero.
 
 After reset the whole RAM window is the SRAM part. Rows that held cache
 lines before the reset keep those bytes, and you should treat them as
