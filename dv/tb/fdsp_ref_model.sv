@@ -89,6 +89,7 @@ package fdsp_ref_pkg;
     bit either;
     bit [127:0] other;
     int either_id;
+    int reset_id;
   } reg_write_t;
 
   // A load of the packet being checked and the bytes it reads
@@ -106,6 +107,22 @@ package fdsp_ref_pkg;
     int size;
     bit [31:0] addr[8];
   } either_load_t;
+
+  // One more value that a byte may hold after a reset, besides the model's
+  typedef struct {
+    bit [31:0] addr;
+    bit [7:0]  value;
+  } free_byte_t;
+
+  // A load in flight that read bytes left free by a reset, and the values each byte may return
+  typedef struct {
+    int id;
+    int size;
+    int typ;
+    bit [31:0] addr[8];
+    bit free[8];
+    bit [255:0] allowed[8];
+  } reset_load_t;
 
   // One port transfer of a store
   typedef struct {
@@ -502,6 +519,10 @@ package fdsp_ref_pkg;
       restored_owner = 0;
       load_lands.delete();
       either_loads.delete();
+      reset_loads.delete();
+      reset_settled.delete();
+      carried_choices.delete();
+      carried_order.delete();
       edge_flags = 0;
       cycle = 0;
       waiting = 1;
@@ -848,6 +869,20 @@ package fdsp_ref_pkg;
     int either_next_id = 0;
     int either_issued = 0;
     int either_other_seen = 0;
+
+    // Bytes of stores that a reset may or may not have let reach memory, filled only by a
+    // testbench whose memory may lose them. A load may return the model's byte or any value
+    // listed for it, and the first load to land settles the byte.
+    free_byte_t reset_choices[$];
+    free_byte_t carried_choices[$];
+    int carried_order[$];
+    reset_load_t fx_reset_loads[$];
+    reset_load_t reset_loads[$];
+    bit [7:0] reset_settled[bit [31:0]];
+    int reset_next_id = 0;
+    int reset_bytes_freed = 0;
+    int reset_loads_checked = 0;
+    int reset_loads_old = 0;
     bit fx_satf;
     bit [3:0] fx_fp_flags;
     int fx_nop;
@@ -880,6 +915,7 @@ package fdsp_ref_pkg;
       w.either = 0;
       w.other = 0;
       w.either_id = -1;
+      w.reset_id = -1;
       fx_writes.push_back(w);
     endfunction
 
@@ -1117,6 +1153,7 @@ package fdsp_ref_pkg;
           default: ;
         endcase
         add_write(cycle + 5, d.side, d.dst, (size == 8) ? WIDTH_64 : WIDTH_32, value);
+        if (reset_choices.size() > 0) note_reset_load(access);
         fx_loads++;
       end
     endfunction
@@ -1200,6 +1237,7 @@ package fdsp_ref_pkg;
       fx_mem_side.delete();
       fx_load_access.delete();
       fx_either.delete();
+      fx_reset_loads.delete();
       fx_satf = 0;
       fx_fp_flags = 0;
       fx_nop  = 1;
@@ -1330,6 +1368,7 @@ package fdsp_ref_pkg;
       bit [31:0] addr;
       mask = seen.width == WIDTH_32 ? 128'hFFFF_FFFF :
           seen.width == WIDTH_64 ? 128'hFFFF_FFFF_FFFF_FFFF : '1;
+      if (reset_loads.size() > 0) reset_choose(seen, mask);
       foreach (pending[i]) begin
         if (pending[i].land != cycle || !pending[i].either || pending[i].side != seen.side ||
             pending[i].reg_num != seen.reg_num || pending[i].width != seen.width)
@@ -1356,6 +1395,153 @@ package fdsp_ref_pkg;
       end
     endfunction
 
+    // -------------------------------------------------------------------------
+    // Stores left free by a reset
+    // -------------------------------------------------------------------------
+
+    // A reset may or may not have let this transfer reach memory: its bytes may still hold
+    // the values they had before it
+    function void leave_free(store_xfer_t xfer);
+      bit [31:0] addr;
+      for (int b = 0; b < 8; b++) begin
+        if (!xfer.be[b]) continue;
+        addr = {xfer.addr, 3'(b)};
+        if (!listed(addr, xfer.old[8*b+:8])) begin
+          free_byte_t choice;
+          choice.addr = addr;
+          choice.value = xfer.old[8*b+:8];
+          reset_choices.push_back(choice);
+        end
+        reset_bytes_freed++;
+      end
+      return_choices(xfer);
+    endfunction
+
+    // A store over a free byte takes the byte's choices along, because a reset may lose the
+    // store as well, and then the byte may still hold any of them
+    function void carry_choices(store_xfer_t xfer);
+      bit [31:0] addr;
+      for (int b = 0; b < 8; b++) begin
+        if (!xfer.be[b]) continue;
+        addr = {xfer.addr, 3'(b)};
+        foreach (reset_choices[i]) begin
+          if (reset_choices[i].addr == addr) begin
+            carried_choices.push_back(reset_choices[i]);
+            carried_order.push_back(xfer.order);
+          end
+        end
+        drop_choices(addr);
+      end
+    endfunction
+
+    // Give back the choices a store carried, when it never reached its port or a reset left it free
+    function void return_choices(store_xfer_t xfer);
+      foreach (carried_order[i]) begin
+        if (carried_order[i] == xfer.order && !listed(carried_choices[i].addr, carried_choices[i].value))
+          reset_choices.push_back(carried_choices[i]);
+      end
+    endfunction
+
+    function bit has_choices(bit [31:0] addr);
+      foreach (reset_choices[i]) if (reset_choices[i].addr == addr) return 1;
+      return 0;
+    endfunction
+
+    function bit listed(bit [31:0] addr, bit [7:0] value);
+      foreach (reset_choices[i]) if (reset_choices[i].addr == addr && reset_choices[i].value == value) return 1;
+      return 0;
+    endfunction
+
+    // The byte is the model's or one that a reset left free
+    function bit may_hold(bit [31:0] addr, bit [7:0] value);
+      return dmem.read8(addr) == value || listed(addr, value);
+    endfunction
+
+    function void drop_choices(bit [31:0] addr);
+      for (int i = reset_choices.size() - 1; i >= 0; i--)
+      if (reset_choices[i].addr == addr) reset_choices.delete(i);
+    endfunction
+
+    // Note the values each byte of a load may return, if any of them was left free
+    function void note_reset_load(load_access_t access);
+      reset_load_t record;
+      bit any;
+      any = 0;
+      record.size = access.size;
+      record.typ = access.typ;
+      for (int b = 0; b < 8; b++) begin
+        record.addr[b] = access.addr[b];
+        record.free[b] = 0;
+        record.allowed[b] = 0;
+        if (b >= access.size) continue;
+        record.allowed[b][dmem.read8(access.addr[b])] = 1'b1;
+        foreach (reset_choices[i]) begin
+          if (reset_choices[i].addr == access.addr[b]) begin
+            record.allowed[b][reset_choices[i].value] = 1'b1;
+            record.free[b] = 1;
+            any = 1;
+          end
+        end
+      end
+      if (!any) return;
+      record.id = reset_next_id++;
+      fx_writes[access.write_index].reset_id = record.id;
+      fx_reset_loads.push_back(record);
+    endfunction
+
+    // The design's write lands a load of free bytes. Accept it when every byte is one the
+    // memory may hold and matches what earlier loads settled, and settle the bytes still free.
+    // Otherwise the model's value stays, and the write check reports the difference.
+    function void reset_choose(reg_write_t seen, bit [127:0] mask);
+      int index;
+      bit fits;
+      bit [63:0] value;
+      bit [7:0] seen_byte;
+      reset_load_t record;
+      foreach (pending[i]) begin
+        if (pending[i].land != cycle || pending[i].reset_id < 0 || pending[i].side != seen.side ||
+            pending[i].reg_num != seen.reg_num || pending[i].width != seen.width)
+          continue;
+        index = -1;
+        foreach (reset_loads[j]) if (reset_loads[j].id == pending[i].reset_id) index = j;
+        pending[i].reset_id = -1;
+        if (index < 0) continue;
+        record = reset_loads[index];
+        reset_loads.delete(index);
+        reset_loads_checked++;
+
+        // Check each byte and the extension
+        fits = 1;
+        value = 0;
+        for (int b = 0; b < record.size; b++) begin
+          seen_byte = seen.data[8*b+:8];
+          if (pending[i].either) record.allowed[b][pending[i].other[8*b+:8]] = 1'b1;
+          if (!record.allowed[b][seen_byte]) fits = 0;
+          if (record.free[b] && !has_choices(record.addr[b]) && reset_settled.exists(record.addr[b]) &&
+              reset_settled[record.addr[b]] != seen_byte)
+            fits = 0;
+          value[8*b+:8] = seen_byte;
+        end
+        case (record.typ)
+          LS_B: value = sext(value[7:0], 8);
+          LS_H: value = sext(value[15:0], 16);
+          default: ;
+        endcase
+        if ((128'(value) & mask) != (seen.data & mask)) fits = 0;
+        if (!fits) continue;
+
+        // Settle the bytes that are still free
+        for (int b = 0; b < record.size; b++) begin
+          if (!record.free[b] || !has_choices(record.addr[b])) continue;
+          dmem.write8(record.addr[b], seen.data[8*b+:8]);
+          drop_choices(record.addr[b]);
+          reset_settled[record.addr[b]] = seen.data[8*b+:8];
+        end
+        if ((pending[i].data & mask) != (seen.data & mask)) reset_loads_old++;
+        pending[i].data = seen.data;
+      end
+    endfunction
+
     function void commit();
       foreach (fx_writes[i]) pending.push_back(fx_writes[i]);
       foreach (fx_ctl[i]) pending_ctl.push_back(fx_ctl[i]);
@@ -1369,11 +1555,14 @@ package fdsp_ref_pkg;
           if (fx_stores[side][i].be[b])
             fx_stores[side][i].old[8*b+:8] = dmem.read8({fx_stores[side][i].addr, 3'(b)});
           fx_stores[side][i].order = store_order++;
+          if (reset_choices.size() > 0) carry_choices(fx_stores[side][i]);
         end
       end
       foreach (fx_mem_addr[i]) dmem.write8(fx_mem_addr[i], fx_mem_byte[i]);
+      if (reset_choices.size() > 0) foreach (fx_mem_addr[i]) drop_choices(fx_mem_addr[i]);
       order_free_stores();
       foreach (fx_either[i]) either_loads.push_back(fx_either[i]);
+      foreach (fx_reset_loads[i]) reset_loads.push_back(fx_reset_loads[i]);
       either_issued += fx_either.size();
       for (int i = 0; i < fx_stores[0].size(); i++) stores[0].push_back(fx_stores[0][i]);
       for (int i = 0; i < fx_stores[1].size(); i++) stores[1].push_back(fx_stores[1][i]);
@@ -1463,9 +1652,11 @@ package fdsp_ref_pkg;
       int dropped;
       left = {stores[0], stores[1]};
       left.rsort(x) with (x.order);
-      foreach (left[i])
-      for (int b = 0; b < 8; b++)
-      if (left[i].be[b]) dmem.write8({left[i].addr, 3'(b)}, left[i].old[8*b+:8]);
+      foreach (left[i]) begin
+        for (int b = 0; b < 8; b++)
+        if (left[i].be[b]) dmem.write8({left[i].addr, 3'(b)}, left[i].old[8*b+:8]);
+        if (carried_order.size() > 0) return_choices(left[i]);
+      end
       dropped = left.size();
       stores_dropped += dropped;
       if (dropped > 0) events[EV_RESET_STORES] = 1'b1;
