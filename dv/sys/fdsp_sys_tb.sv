@@ -638,6 +638,7 @@ module fdsp_sys_tb;
     int compared = 0;
     int mismatches = 0;
     int skipped = 0;
+    int kept_old = 0;
     bit [31:0] limit = compare_limit();
 
     for (bit [31:0] offset = 0; offset < limit; offset += 8)
@@ -646,8 +647,16 @@ module fdsp_sys_tb;
     foreach (loaded[index]) begin
       bit [31:0] addr = accesses[index].addr;
       bit [63:0] expected = fdsp_check::model.dmem.read64(addr);
+      bit allowed = 1'b1;
       compared++;
+
+      // Accept bytes that a reset left free to hold their value from before the store
       if (loaded[index] !== expected) begin
+        for (int b = 0; b < 8; b++)
+        if (!fdsp_check::model.may_hold(addr + 32'(b), loaded[index][8*b+:8])) allowed = 1'b0;
+        if (allowed) kept_old++;
+      end
+      if (loaded[index] !== expected && !allowed) begin
         mismatches++;
         if (mismatches <= 20)
           $error("%s: SRAM part at %h holds %h, model %h", test_name, addr, loaded[index], expected);
@@ -686,6 +695,8 @@ module fdsp_sys_tb;
     end
     $display("[%s] final memory: %0d doublewords and words compared with the model, %0d differ, %0d words outside the loaded pages not compared",
              test_name, compared, mismatches, skipped);
+    $display("[%s] final memory: %0d doublewords of the SRAM part keep bytes from before a store that a reset left free",
+             test_name, kept_old);
     if (skipped != 0) begin
       $error("%s: %0d words of the model lie outside the pages the shared memory was loaded with",
              test_name, skipped);
@@ -733,6 +744,84 @@ module fdsp_sys_tb;
                mark_meetings[index] - mark_meetings[index-1]);
     end
   endfunction
+
+  // Stores granted before a reset that may not have taken effect in the controller. A store
+  // granted in cycle g writes at the end of its M1 (g+1) unless it is held, and its port's grant
+  // is low in every cycle that begins with it held. So it has taken effect before the reset edge
+  // when its port's grant is high in cycle g+2, or in a later cycle whose closing edge still has
+  // rst_n high. The grant may rise while a held store runs its M1 again, which is why a grant
+  // seen only in the cycle the reset edge closes proves nothing. Bytes of the SRAM part left
+  // open at the first edge with rst_n low may hold either value afterwards. Posted stores need
+  // no such rule, because the shared memory takes the model's memory at every reset.
+  typedef struct {
+    bit port;
+    int age;
+    store_xfer_t xfer;
+  } open_store_t;
+  open_store_t open_stores[$];
+  store_xfer_t granting[2];
+  bit granting_valid[2] = '{1'b0, 1'b0};
+  bit port_gnt[2] = '{1'b0, 1'b0};
+  bit in_reset_edge = 1'b1;
+  int stores_left_free = 0;
+  int stores_freed_total = 0;
+
+  // Sample the grants of the cycle and the transfers they take from the model's queues
+  always @(negedge clk) begin
+    granting_valid = '{1'b0, 1'b0};
+    port_gnt = '{da_gnt === 1'b1, db_gnt === 1'b1};
+    if (!tb_owns && cluster_rst_n && fdsp_check::model != null) begin
+      if (da_req && da_gnt && da_we && fdsp_check::model.stores[0].size() > 0) begin
+        granting[0] = fdsp_check::model.stores[0][0];
+        granting_valid[0] = 1'b1;
+      end
+      if (db_req && db_gnt && db_we && fdsp_check::model.stores[1].size() > 0) begin
+        granting[1] = fdsp_check::model.stores[1][0];
+        granting_valid[1] = 1'b1;
+      end
+    end
+  end
+
+  function automatic void leave_open_stores_free();
+    stores_left_free = 0;
+    foreach (open_stores[index]) begin
+      open_store_t store = open_stores[index];
+      bit [31:0] addr = {store.xfer.addr, 3'b0};
+      if (store.age + 1 == 2 && port_gnt[store.port]) continue;
+      if (!in_ram_window(addr)) continue;
+      fdsp_check::model.leave_free(store.xfer);
+      stores_left_free++;
+      $display("[%s] reset: store of port %s to %h (be %h) granted %0d cycles before the reset edge may be lost",
+               test_name, store.port ? "B" : "A", addr, store.xfer.be, store.age + 1);
+    end
+    stores_freed_total += stores_left_free;
+    open_stores.delete();
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      if (!in_reset_edge && fdsp_check::model != null) leave_open_stores_free();
+      open_stores.delete();
+      in_reset_edge = 1'b1;
+    end else begin
+      in_reset_edge = 1'b0;
+      if (cluster_rst_n && !tb_owns) begin
+        for (int index = open_stores.size() - 1; index >= 0; index--) begin
+          open_stores[index].age++;
+          if (open_stores[index].age >= 2 && port_gnt[open_stores[index].port]) open_stores.delete(index);
+        end
+        for (int port = 0; port < 2; port++) begin
+          if (granting_valid[port]) begin
+            open_store_t store;
+            store.port = port[0];
+            store.age = 0;
+            store.xfer = granting[port];
+            open_stores.push_back(store);
+          end
+        end
+      end else open_stores.delete();
+    end
+  end
 
   // Resets in mid-miss: after the given cycles, the next cycle with a read line in flight and
   // l1d_stall high, or with +RESET_IN_STALL any cycle with l1d_stall high. The shared memory
@@ -924,6 +1013,10 @@ module fdsp_sys_tb;
       end
     end
     errors += u_l1p.errors + u_shm.errors;
+    if (fdsp_check::model != null)
+      $display("[%s] %0d stores left free by resets (%0d bytes), %0d loads of their bytes checked, %0d returned the old bytes",
+               test_name, stores_freed_total, fdsp_check::model.reset_bytes_freed,
+               fdsp_check::model.reset_loads_checked, fdsp_check::model.reset_loads_old);
 
     // Ports back to the testbench once the cluster has gone quiet
     final_data = new();
