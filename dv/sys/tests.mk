@@ -108,6 +108,16 @@ TOP_sys_reset_sram_s400 = fdsp_sys_tb
 FILES_sys_reset_sram_s400 = dv/sys/fdsp_sys_tb.f
 SEED_sys_reset_sram_s400 = 400
 ARGS_sys_reset_sram_s400 = +TEST=sys_random +PLACE=sram +PACKETS=1200 +MAINT_PERCENT=3 +RESET_IN_STALL +RESET_IN_MISS=3
+TESTS += sys_reset_sram_s408
+TOP_sys_reset_sram_s408 = fdsp_sys_tb
+FILES_sys_reset_sram_s408 = dv/sys/fdsp_sys_tb.f
+SEED_sys_reset_sram_s408 = 408
+ARGS_sys_reset_sram_s408 = +TEST=sys_random +PLACE=sram +PACKETS=1200 +MAINT_PERCENT=3 +RESET_IN_STALL +RESET_IN_MISS=3
+TESTS += sys_reset_sram_s410
+TOP_sys_reset_sram_s410 = fdsp_sys_tb
+FILES_sys_reset_sram_s410 = dv/sys/fdsp_sys_tb.f
+SEED_sys_reset_sram_s410 = 410
+ARGS_sys_reset_sram_s410 = +TEST=sys_random +PLACE=sram +PACKETS=1200 +MAINT_PERCENT=3 +RESET_IN_STALL +RESET_IN_MISS=3
 TESTS += sys_first_load_s1
 TOP_sys_first_load_s1 = fdsp_sys_tb
 FILES_sys_first_load_s1 = dv/sys/fdsp_sys_tb.f
