@@ -478,6 +478,9 @@ package fdsp_l1d_ref_pkg;
       predict(request);
       result = fetched[access.addr[5:3]];
 
+      // Record a failed fill ahead of its victim's write, whose response comes later
+      if (error_beats != 0) record(access.addr, access.port, 1'b0, CAUSE_FILL_ERROR, '0);
+
       // Victim after its fill
       if (write_back) begin
         victims++;
@@ -487,7 +490,6 @@ package fdsp_l1d_ref_pkg;
 
       // Install the line, or leave the way invalid and the LRU bit as it was after an error
       if (error_beats != 0) begin
-        record(access.addr, access.port, 1'b0, CAUSE_FILL_ERROR, '0);
         valid[victim][set] = 1'b0;
         dirty[victim][set] = 1'b0;
       end else begin
