@@ -34,9 +34,8 @@ found in the reviews of the plan and what covers each. Software sees the control
 through [sw/fdsp_regs.h](sw/fdsp_regs.h).
 
 The repository also holds `fdsp_l1d`, the L1 data memory controller behind the cluster's two data
-ports. Its RTL, specification, testbench and protocol models are complete and tested, and it has
-been synthesized and laid out with its RAM macros, while its proofs and coverage are not yet done
-(see L1 data memory controller below).
+ports, and a system testbench that runs the cluster on the controller. The controller's release is
+described under L1 data memory controller below.
 
 ## Release 1.0
 
@@ -106,10 +105,10 @@ make lint elab kernels coverage formal mutants test
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the shipped builds of the cluster and the controller, with and without the bound checkers, and the controller with its RAM macros; both register headers compiled as C99 and C++ |
 | `make elab` | Synthesis reads the whole design and must find no latch, loop, undriven or multiply driven net |
-| `make test` | Every unit and cluster test of `dv/tests.mk` and every controller test of `dv/l1d/tests*.mk` in the simulator and in Verilator; ends with `N passed, M failed` |
+| `make test` | Every unit and cluster test of `dv/tests.mk`, every controller test of `dv/l1d/tests*.mk` and every system test of `dv/sys/tests.mk` in the simulator and in Verilator; ends with `N passed, M failed` |
 | `make kernels` | The FIR, matrix-vector and complex binary32 FIR kernels (`make fir`, `make matvec`, `make cfir`), checked against generated results, with their throughput beside the requirement |
-| `make coverage` | Line and branch coverage of `rtl/` over the cluster tests, and the cover points of `dv/tb/fdsp_cover.sv` |
-| `make formal` | SymbiYosys proofs of `formal/`, and the same properties bound into cluster tests in the simulator |
+| `make coverage` | Line and branch coverage of the cluster's `rtl/` files over the cluster tests and of the controller's files over every controller test, each held to 90% before and after the exclusions of `dv/coverage_waivers.txt` and `dv/l1d/coverage_waivers.txt`, and the cover points of `dv/tb/fdsp_cover.sv` and `dv/l1d/fdsp_l1d_cover.sv`; `make coverage_l1d` runs the controller's part alone |
+| `make formal` | SymbiYosys proofs of `formal/` for both blocks, and the same properties bound into cluster and controller tests in the simulator |
 | `make mutants` | The deliberate one-line faults of `dv/mutants/mutants.tsv`, each applied to a copy of `rtl/` and run against its test, or compared with the design after elaboration where its row names an equivalence proof |
 
 Outside CI you can run `make synth`, which synthesizes the cluster at the slow corner and
@@ -503,11 +502,6 @@ again are left out, so the count is a lower bound of the conflicts.
 - In cached memory the complex binary32 FIR stalls 1,278 cycles for 1,153 meeting edges, while in
   the SRAM part every meeting edge costs exactly one cycle. This agrees with the controller's known
   issue that a conflict between external accesses also delays the next external accesses.
-- The timing budgets of the two blocks' data ports disagree. The controller's chapter gives its
-  `dX_*` request inputs an input delay of 30% and asks the cluster for an output delay of 70% on
-  its data request outputs, while the cluster's Data ports section and `syn/fdsp_cluster.sdc`
-  give every cluster output 30%. The requests come from flops, so the paths are short, but
-  neither constraint file checks the other's assumption.
 - The cluster leaves reset later than the controller at the start of every run, because the
   testbench writes the SRAM part and sets up the controller first. Only the resets in mid-run
   (`sys_reset_miss_*`, `sys_reset_stall_s3`, `sys_first_load_*`) are shared.
@@ -665,7 +659,6 @@ The controller's own known issues and the limits of its checks:
   returns two cycles late (`l1d_review3_hit_conflict_s1` to `_s3`, listed in
   `dv/known_failures.txt`). The same draw in the SRAM part meets the claim rule
   (`l1d_review3_sram_conflict_s1`). No load data or request differs from the reference model.
-- Formal proofs and coverage of the controller are not done.
 - Six of the controller's path groups miss the clock before repair (`make synth BLOCK=fdsp_l1d`):
   C0_request -257.3, C0_held -316.7, M1_write_enable -288.5, M1_load_data -318.7, miss -332.8 and
   inputs -337.8 ps. The worst path runs from a field of port B's held entry through the age
@@ -699,10 +692,23 @@ The controller's own known issues and the limits of its checks:
   came up when external hits of other sets stopped waiting behind a held external access, which
   changed the run's timing. The reference model is not changed here, and the Verilator run of the
   test, with other initial RAM contents, passes.
-- The grant sequence number is 4 bits wide. The bank scheduling checker asserts in every test that
-  no access in flight is 8 or more grant cycles old, which is not proved. That the held entries'
-  standing claims can never hold back a store that a pending blocking operation waits for is
-  argued from the accept rules, not proved.
+- The controller's formal checks (`make formal`, jobs `l1d_core.*` and `l1d.*`) are bounded at
+  depths 10 to 20 from reset, because property-directed reachability did not finish on either
+  harness within 12 minutes. They run at a small size: cache size 0, the tag unit and the RAM
+  wrapper replaced by models, 8 doublewords per port, and in the core jobs models of the miss unit
+  and the registers. Fills, victims, maintenance, size changes and protection faults are outside
+  them. No access reached 4 grant cycles of age within the checked depth, so that none reaches 8,
+  which the 4-bit grant sequence needs, rests beyond that depth on the bank scheduling checker of
+  every test and on argument. The wait bound of 7 cycles is likewise checked to depth 18 only. A
+  miss unit that lets a ninth request out was not caught within depth 13.
+- `make coverage` excludes 12 points of the controller, listed with reasons in
+  `dv/l1d/coverage_waivers.txt`: ten arms that end in `return`, which Verilator 5.052 never
+  counts, and an unreachable default of the miss unit's state. The functions of
+  `rtl/fdsp_l1d_pkg.sv` and the interfaces carry no coverage points, and the build with the RAM
+  macros adds no line points. The default arm of the bank scheduler's operation state counts as
+  hit only through Verilator's random value before the first reset. Several cover points, among
+  them maintenance commands 0, 2, 4 and 6 and each blocking operation beside a held access of the
+  other port, are reached in one or two runs only, so a change of seeds can leave them unhit.
 - The RAM wrapper holds its read data between reads with the macro models of `dv/macros/`, which
   are written here; the platform's own model does not promise it. No unit relies on the hold
   (mutant m151 is waived for this reason).
@@ -735,4 +741,3 @@ The controller's own known issues and the limits of its checks:
 - A port posts at most one store at an edge, so a held store and a store in M1 of one port that
   win their banks together post one after the other. Chains of bank losses add cancellations in M1
   beyond the rules' minimum. Both cost cycles, not data.
-- The controller does not yet run with the cluster: there is no testbench with both blocks.
