@@ -316,8 +316,9 @@ specification alone. RAM window offsets 0x000, 0x008 and 0x018 lie in banks 0, 1
 Controller against its plan
 ===========================
 
-A reading of the controller's RTL against the design targets of its plan found the case below.
-It is numbered on from the table above.
+A reading of the controller against its plan, and the run of the cluster on it, found the cases
+below. They are numbered from 47, because 40 to 46 belong to the review of the shared-memory
+controller's plan.
 
 .. list-table::
    :header-rows: 1
@@ -328,8 +329,33 @@ It is numbered on from the table above.
      - Severity
      - Fix
      - Covered by
-   * - 40
+   * - 47
      - The case of 32 against the plan's target, which states that a bank conflict delays only the younger access by one cycle and covers cache hits as well. The next hits of both ports, of other sets and other banks than the held store, are cancelled behind it and return 2 and 3 cycles late
      - minor
      - An external access is cancelled behind an older held or waiting one only where the two meet: the same set index, or a younger miss, post or uncached access behind an older load, cancelled store or posted store. The pipeline model checks that line state of one set and the shared-memory port follow grant order, and a model variant without the set condition fails
      - ``l1d_review2_conflict_external`` against the claim rule, ``l1d_conflict_same_set``, ``l1d_conflict_port_order``, ``l1d_conflict_same_m1``, ``make model``, ``make model-fault FAULT=ORDER_IGNORES_SET``
+   * - 48
+     - Two transfers of one doubleword granted in one cycle take effect in either order, each as a whole, but the testbench took each byte of such a load from either order, so a torn doubleword (old low half, new high half) passed
+     - minor
+     - The reference model accepts only the whole old or the whole new doubleword for a load beside a same-cycle store of it
+     - ``l1d_review3_pair_sram``, ``l1d_review3_pair_hit``, ``l1d_review3_pair_posted``, ``l1d_review3_pair_random_s1`` and ``_s2``, and every random test
+   * - 49
+     - A bus error and a port fault recorded at one edge were never tested, so the order bus error, port A, port B was unchecked
+     - minor
+     - None needed in the design. A directed test lands a write error response at the edge of a protection fault of each port
+     - ``l1d_review3_fault_edge``
+   * - 50
+     - That no access in flight is 8 or more grant cycles old, which the 4-bit grant sequence needs, and that a held access takes effect within a bound while no blocking operation is pending, rested on argument
+     - minor
+     - Bounded formal checks at a small size, and the same properties bound into the controller tests. The bound is 7 cycles after the grant or after ``l1d_stall`` falls
+     - ``make formal`` (jobs ``l1d_core.age`` to depth 20 and ``l1d_core.bound`` to depth 18)
+   * - 51
+     - The cluster's chapter counted every grant at an edge with ``rst_n`` high as a store that takes effect, while the controller's may lose a granted store that has not yet written at a reset, so a cluster test on the controller failed after a reset
+     - minor
+     - The cluster's chapter now leaves such a store to the data memory's own rule, and the system testbench accepts the old or the new bytes of a store that a reset leaves free
+     - ``sys_reset_sram_s400``, ``_s408`` and ``_s410``
+   * - 52
+     - The controller's constraints asked the cluster for a 70% output delay on its data requests, while the cluster's constraints and chapter gave every output 30%
+     - minor
+     - The cluster's constraints and chapter give the data requests 70%
+     - ``make synth`` and ``make pnr`` of the cluster
