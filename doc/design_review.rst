@@ -275,7 +275,7 @@ specification alone. RAM window offsets 0x000, 0x008 and 0x018 lie in banks 0, 1
    * - 32
      - Two external store hits to doubleword 3 of two lines, granted in one cycle, meet on banks 3 and 7. Port B's store waits, and the next external hits of both ports, which meet on no bank, are cancelled behind it and return two cycles late
      - serious
-     - The cancellation keeps line state and the write queue in grant order. Narrowed to one set alone, it would let writes of different lines leave out of grant order, so it is narrowed to accesses that meet on a set or at the shared-memory port (see 40)
+     - The cancellation keeps line state and the write queue in grant order. Narrowed to one set alone, it would let writes of different lines leave out of grant order, so it is narrowed to accesses that meet on a set or at the shared-memory port (see 47)
      - ``l1d_review2_conflict_external`` checks the delays against the claim rule
    * - 33
      - The rule for two accesses of one M1 could be read so that a FAULT_INFO read beside an older faulting access is not cancelled and returns the record without the fault
