@@ -299,11 +299,15 @@ ports. Its chapter of [doc/interface.rst](doc/interface.rst), "L1 data memory co
 `make lint`, `make elab` and `make test` cover the controller beside the cluster: lint runs on its
 shipped build (`rtl/fdsp_l1d.f`), with its checkers (`rtl/fdsp_l1d_checkers.f`) and with the RAM
 macros, and the elaboration check reads it whole. Its testbench is in `dv/l1d/`, with the test
-lists `dv/l1d/tests.mk`, `dv/l1d/tests_directed.mk`, `dv/l1d/tests_review2.mk` and
-`dv/l1d/tests_review3.mk`, `dv/l1d/tests_conflict.mk`. A test is
+lists `dv/l1d/tests.mk`, `dv/l1d/tests_directed.mk`, `dv/l1d/tests_review2.mk`,
+`dv/l1d/tests_review3.mk`, `dv/l1d/tests_conflict.mk` and `dv/l1d/tests_cover.mk`. A test is
 selected by `+TEST`, for example `make build/test/l1d_cache_4k_s1/sim.result`. The Verilator build
 of this testbench is compiled without C++ optimization, because every test is inlined into one
-function. `make model` checks the two protocol models with Rumur and needs the Debian package
+function. `make coverage` measures the controller's files over every controller test with the
+cover points of `dv/l1d/fdsp_l1d_cover.sv` bound in, and `make formal` runs the controller's
+bounded checks (`formal/l1d_core.sby` and `formal/l1d.sby`, described in
+[formal/README.rst](formal/README.rst)) and binds the same properties into the controller tests.
+`make model` checks the two protocol models with Rumur and needs the Debian package
 `rumur`. Its mutants join `make mutants`: 30 rows were drawn with seed 15 over the
 controller's units, half of them in its control units, and two left the table because they do
 not build.
@@ -377,8 +381,8 @@ beat of a read two cycles after the request and sent the beats back to back.
 | Layout, size | none | core 43,820 um2, cell area 19,915 um2 with the macros, utilization 45.5%, 62,949 cells without fill and taps of which 68 are macros, 5,205 registers (5,137 flops and the 68 macros), 0 latches | `make pnr BLOCK=fdsp_l1d` |
 | Routed netlist against the RTL | proved equal, macros compared at their pins | equivalent (mode replace, registers free, 68 macros compared at their pins) | `make pnr BLOCK=fdsp_l1d` |
 | Routed netlist from X, `l1d_cache_4k_s1` | passes, every control output known after reset | passes (25,598 cycles, 3,380 loads and 3,103 shared-memory requests checked), no cycle with an unknown control output | `make pnr BLOCK=fdsp_l1d` |
-
-Not yet done for the controller: formal proofs, line and branch coverage and its cover points.
+| Line and branch coverage | 90% of lines and branches before exclusions, every exclusion with its reason, every cover point hit | lines 99.5% (1048 of 1053) and branches 98.0% (351 of 358) of the files of `rtl/fdsp_l1d.f` before exclusions, 100% of both after the 12 listed exclusions, all 55 cover points hit (each blocking operation against the other port idle, in C0 or M1, or held; each kind of bank conflict; each fault cause; each maintenance command; each cache size) | `make coverage` |
+| Formal checks | one user per bank and edge, every granted access completes exactly once, grant order of memory effects with a same-cycle A and B pair free, shared-memory responses matched, no access 8 grant cycles old, a wait bound | bounded from reset at a small size (cache size 0, 8 doublewords per port): bank users to depth 12, exactly once 11, grant order 10 (SRAM part) and 13 (external, with response matching), age 20, a wait bound of 7 cycles 18; 8 jobs pass, and the same properties pass bound into the controller tests in the simulator | `make formal` |
 
 ## System testbench
 
