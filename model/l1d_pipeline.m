@@ -46,6 +46,7 @@ var
   gnt: array [port_t] of boolean;
   op: slot_t;
   op_age: op_age_t;
+  resuming: boolean;
   idle_cycles: watchdog_t;
   present: array [line_t] of boolean;
   line_seq: array [line_t] of slot_t;
@@ -294,6 +295,12 @@ begin
     held_before[s] := in_flight(s) & waits_held(s);
   end;
 
+  -- Note a grant beside a cancelled access of the other port
+  if (request_a & exists s: seq_t do held_before[s] & access[s].loc = CANCELLED & access[s].port = 1 endexists) |
+     (request_b & exists s: seq_t do held_before[s] & access[s].loc = CANCELLED & access[s].port = 0 endexists) then
+    cover "port granted while a cancelled access of the other port waits" true;
+  end;
+
   -- Grant new requests
   new_a := NONE;
   new_b := NONE;
@@ -488,6 +495,7 @@ begin
 
   -- Cancel everything younger than the blocking operation
   if op != NONE then
+    resuming := true;
     for s: seq_t do
       if in_flight(s) & s != op then
         if s > op | (PORT_ORDER_BLOCKING & ((access[s].loc = M1 & access[s].kind = LOAD & blocks(s)) | full[s])) then
@@ -621,9 +629,11 @@ begin
   for s: seq_t do
     assert access[s].loc != C0 "access left in C0";
   end;
+  if !(exists s: seq_t do access[s].loc = CANCELLED endexists) then
+    resuming := false;
+  end;
   for p: port_t do
-    gnt[p] := op = NONE & held(p) = 0 &
-      !(exists s: seq_t do access[s].loc = CANCELLED endexists);
+    gnt[p] := op = NONE & held(p) = 0 & !resuming;
   end;
 end;
 
@@ -644,6 +654,7 @@ ruleset e_start: boolean; wb_start: wb_t do
     gnt[1] := true;
     op := NONE;
     op_age := 0;
+    resuming := false;
     idle_cycles := 0;
     present[LINE_E] := e_start;
     present[LINE_F] := true;

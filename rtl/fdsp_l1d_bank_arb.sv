@@ -145,6 +145,8 @@ module fdsp_l1d_bank_arb
 
   logic [PORTS-1:0] transfer;
   logic held_cancelled;
+  logic resuming;
+  logic resuming_next;
   logic gnt_a_next;
   logic gnt_b_next;
 
@@ -664,17 +666,22 @@ module fdsp_l1d_bank_arb
   assign sched_a.seq = grant_seq;
   assign sched_b.seq = grant_seq;
 
-  // Grant while idle with nothing held, both low while a cancelled access waits
+  // Grant while idle with nothing held. Both grants stay low until the accesses cancelled behind
+  // a blocking operation have passed C0 again. An access cancelled only by the order rules keeps
+  // its own port's grant low and leaves the other port's grant alone.
   assign held_cancelled = sched_a.held_cancelled_next || sched_b.held_cancelled_next;
-  assign gnt_a_next = op_state_next == OP_IDLE && !sched_a.held_next && !held_cancelled;
-  assign gnt_b_next = op_state_next == OP_IDLE && !sched_b.held_next && !held_cancelled;
+  assign resuming_next = held_cancelled && (resuming || op_state_next != OP_IDLE);
+  assign gnt_a_next = op_state_next == OP_IDLE && !sched_a.held_next && !resuming_next;
+  assign gnt_b_next = op_state_next == OP_IDLE && !sched_b.held_next && !resuming_next;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       sched_a.gnt <= 1'b0;
       sched_b.gnt <= 1'b0;
+      resuming <= 1'b0;
       stall <= 1'b0;
     end else begin
+      resuming <= resuming_next;
       sched_a.gnt <= gnt_a_next;
       sched_b.gnt <= gnt_b_next;
       stall <= op_state_next != OP_IDLE;
