@@ -364,12 +364,12 @@ beat of a read two cycles after the request and sent the beats back to back.
 | Bank conflicts in the SRAM part | a conflict delays only the younger access, by one cycle | 16 isolated same-bank load pairs: 16 low-grant cycles, all on the younger port; banks walked in step: 1 conflict, 1 cycle | `make test` (`l1d_targets_conflict`) |
 | Bank conflict between two external store hits of different sets, with load hits of other sets behind them | a conflict delays only the younger access, by one cycle | met in this case: 1 conflict and 1 low-grant cycle, on the younger store's port, so port B's second load is granted a cycle late, and all 4 loads return two cycles after their grant, every grant and return as the claim rule gives, the same figures as the SRAM part | `make test` (`l1d_review2_conflict_external`) |
 | Cache hit of the held store's set behind a conflict | a conflict delays only the younger access, by one cycle | missed: the hit is cancelled and returns 4 cycles after its grant, 2 late, while a hit of another set returns in 2 | `make test` (`l1d_conflict_same_m1`) |
-| Bank conflicts of random cache hits of both ports, drawn to meet on bank pairs and sets | a conflict delays only the younger access, by one cycle, for the SRAM part and cache hits | missed: after 126 of 387 conflicts (seed 1), 125 of 401 (seed 2) and 134 of 380 (seed 3) the low-grant cycles of the two ports differ from the claim rule. The same draw in the SRAM part meets it after all 218 conflicts | `make test` (`l1d_review3_hit_conflict_s1` to `_s3`, `l1d_review3_sram_conflict_s1`) |
+| Bank conflicts of random cache hits of both ports, drawn to meet on bank pairs and sets | a conflict delays only the younger access, by one cycle, for the SRAM part and cache hits | missed: after 44 of 371 conflicts (seed 1), 32 of 398 (seed 2) and 60 of 397 (seed 3) the low-grant cycles of the two ports differ from the claim rule, in the simulator. The same draw in the SRAM part meets it after all 218 conflicts | `make test` (`l1d_review3_hit_conflict_s1` to `_s3`, `l1d_review3_sram_conflict_s1`) |
 | Miss penalty beyond the shared memory's latency | reported | 6 cycles for a clean miss, 7 with a dirty victim, 4 for an uncached load | `make test` (`l1d_targets_miss`) |
 | Cached loads of doubleword k on port A and k+4 on port B | reported | 63 conflicts in 68 cycles | `make test` (`l1d_review_28`) |
-| Protocol models | no error, deadlock or unreached cover point | messages: 47,866 states, liveness proved; pipeline: 1,347,328 states; each of the five deliberate faulty variants is caught (`make model-fault`) | `make model` |
+| Protocol models | no error, deadlock or unreached cover point | messages: 47,866 states, liveness proved; pipeline: 1,351,640 states; each of the five deliberate faulty variants is caught (`make model-fault`) | `make model` |
 | Controller mutants | every one killed, at most two waived | 28 rows: 24 killed, 2 proved equivalent (m139, m150), 2 waived (m124, m151) | `make mutants` |
-| Controller tests | every test passes | missed: 80 tests, each in the simulator and in Verilator, of which 76 pass and the four known failures `l1d_review3_hit_conflict_s1` to `_s3` and `l1d_review3_fault_pair` fail | `make test` |
+| Controller tests | every test passes | missed: 85 tests, each in the simulator and in Verilator, of which 82 pass and the three known failures `l1d_review3_hit_conflict_s1` to `_s3` fail | `make test` |
 | Synthesis, ASAP7 RVT, slow corner, 2.5 ns, with the macros | no negative setup slack | +2.0 ps by the synthesis tool's layout estimate; with ideal clocks before buffering six path groups are negative (see below); 36,976 cells of which 68 are macros, 5,137 flops, 17,301 um2 of which 12,384 um2 are the macros by their Liberty area | `make synth BLOCK=fdsp_l1d` |
 | Path groups before repair | no negative slack | C0_request -257.3, C0_held -316.7, M1_write_enable -288.5, M1_tag_write_enable +360.4, M1_tag_load_data +374.1, M1_bank_load_data +1913.0, M1_load_data -318.7, M1_tag_state +277.7, shared_memory +338.5, miss -332.8, reset +892.4, inputs -337.8, outputs +476.7 (ps) | `make synth BLOCK=fdsp_l1d` |
 | Layout, setup, 2.5 ns | no negative setup slack | worst +27.3 ps at WC, +317.9 ps at BC, total negative slack 0 | `make pnr BLOCK=fdsp_l1d` |
@@ -661,9 +661,11 @@ The controller's own known issues and the limits of its checks:
   state and the write queue in grant order, and the target holds for the SRAM part
   (`l1d_targets_conflict`). No change of the design was tried.
 - Random cache hits of both ports that meet on bank pairs and sets miss the same target after
-  about a third of their conflicts, where both grants can drop and a load of another bank pair
-  returns two cycles late (`l1d_review3_hit_conflict_s1` to `_s3`, listed in
-  `dv/known_failures.txt`). The same draw in the SRAM part meets the claim rule
+  8 to 15% of their conflicts (`l1d_review3_hit_conflict_s1` to `_s3`, listed in
+  `dv/known_failures.txt`). Every M1 cancellation in these runs is one that the specification
+  requires for hits: an access behind a held access of its own port, or a hit behind an older
+  held access of its set. The cancelled access then claims its banks later than the claim rule
+  expects, which can start further conflicts. The same draw in the SRAM part meets the claim rule
   (`l1d_review3_sram_conflict_s1`). No load data or request differs from the reference model.
 - Formal proofs and coverage of the controller are not done.
 - Six of the controller's path groups miss the clock before repair (`make synth BLOCK=fdsp_l1d`):
@@ -722,9 +724,6 @@ The controller's own known issues and the limits of its checks:
   port B at one edge. Denied accesses of both ports granted in one cycle are never recorded at
   one edge, because the younger one is cancelled in M1, so in that case the test checks only the
   record that results.
-- Denied accesses of ports A and B granted in one cycle also drop port A's grant two cycles
-  later, although port A holds no access (`l1d_review3_fault_pair`, a known failure). The record
-  and `l1d_fault` are as specified, and only cycles are lost.
 - The protocol models were written alongside the ordering core, not before its RTL, and the rules
   they needed were added to the specification and checked against the RTL afterwards.
 - The protocol models stop at four accesses, leave out errors, protection, registers,
