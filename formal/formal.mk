@@ -13,7 +13,10 @@ FORMAL_SIM_TESTS := top_random_legal_s1 top_random_legal_s2 top_dport_order_s1 \
   top_branch_full_slots_s1 top_loop_kernel top_consecutive_branches top_random_illegal_s1 \
   top_m_acc_collision top_irq_random_s1 top_irq_return_conflict top_irq_nesting top_irq_exc_handler
 FORMAL_SIM_TESTS += top_fe_targets_s1 top_fe_irq_refill_s1 top_fe_stall_switch_s1
-FORMAL_SIM_TESTS += $(filter-out %_macros_s1,$(filter l1d_%,$(TESTS)))
+# Controller tests listed as known failures fail their own timing checks, which would hide the
+# result of the bound properties, so they are left out here
+FORMAL_KNOWN_FAILED := $(shell awk '!/^\#/ {print $$1}' $(KNOWN_FAILURES))
+FORMAL_SIM_TESTS += $(filter-out %_macros_s1 $(FORMAL_KNOWN_FAILED),$(filter l1d_%,$(TESTS)))
 FORMAL_L1D_SIM_LIST := formal/fdsp_l1d_formal_sim.f
 FORMAL_DIR := $(BUILD)/formal
 
