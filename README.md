@@ -652,15 +652,10 @@ its reason.
 
 The controller's own known issues and the limits of its checks:
 
-- A bank conflict between two external store hits also delays the next external accesses of both
-  ports, which meet on no bank: 2 cycles for three load hits and 3 for a fourth
-  (`make test`, `l1d_review2_conflict_external`), against the plan's target that a conflict delays
-  only the younger access by one cycle. The delay comes from the cancellations that keep line
-  state and the write queue in grant order, and the target holds for the SRAM part
-  (`l1d_targets_conflict`). No change of the design was tried.
-- Random cache hits of both ports that meet on bank pairs and sets miss the same target after
-  8 to 15% of their conflicts (`l1d_review3_hit_conflict_s1` to `_s3`, listed in
-  `dv/known_failures.txt`). Every M1 cancellation in these runs is one that the specification
+- The plan's target that a bank conflict delays only the younger access, by one cycle, is missed
+  for cache hits after two attempts at it. Random cache hits of both ports that meet on bank pairs
+  and sets miss it after 8 to 15% of their conflicts, at best 32 of 398 (seed 2), in
+  `make test` (`l1d_review3_hit_conflict_s1` to `_s3`, listed in `dv/known_failures.txt`). Every M1 cancellation in these runs is one that the specification
   requires for hits: an access behind a held access of its own port, or a hit behind an older
   held access of its set. The cancelled access then claims its banks later than the claim rule
   expects, which can start further conflicts. The same draw in the SRAM part meets the claim rule
@@ -689,8 +684,7 @@ The controller's own known issues and the limits of its checks:
   2 cycles late (`make test`, `l1d_conflict_same_m1`), against the plan's target that a conflict
   delays only the younger access by one cycle. The cancellation keeps the LRU and dirty bits of
   a set, and the requests at the shared-memory port, in grant order. Hits of other sets meet the
-  target (`l1d_review2_conflict_external`). The target is measured in directed cases only, and a
-  random test of external hits with set conflicts on both ports is not yet written.
+  target (`l1d_review2_conflict_external`).
 - `l1d_errors_random_s1` fails in the simulator and is listed in `dv/known_failures.txt`. A load
   miss there has a failed fill and a dirty victim whose write line also fails. The reference model
   records the victim's write error first, while the specification, which the design follows,
