@@ -175,6 +175,7 @@ module fdsp_l1d_core_formal
       .sched_b(sched_b),
       .bank(bank),
       .seq(seq),
+      .cfg(cfg),
       .stall(stall)
   );
 
