@@ -271,6 +271,19 @@ ports. Its chapter of [doc/interface.rst](doc/interface.rst), "L1 data memory co
           shared-memory request and response
 ```
 
+### Release 1.0 of the controller
+
+This is release 1.0 of `fdsp_l1d`. It contains every feature listed below: the RTL in `rtl/` with
+its file lists, its chapter of the specification, the register header, the protocol models, the
+testbench with its reference model and tests, the system testbench that runs the cluster on the
+controller, the bounded formal checks, the cover points, the constraints in `syn/fdsp_l1d.sdc` and
+the layout settings in `pnr/fdsp_l1d/`. The synthesis and layout figures below come from
+`make synth BLOCK=fdsp_l1d` and `make pnr BLOCK=fdsp_l1d` on the RTL of this release, and the
+others from runs of the make targets that each row names. No data corruption or hang is known.
+The known issues are the bank-conflict target for cache hits, which is missed after two
+attempts, six path groups that miss the clock before repair, and the limits of the checks (see
+Known issues).
+
 ### Features
 
 - Two data ports with the cluster's protocol, grants and stall from flops, and load data two
@@ -373,16 +386,16 @@ beat of a read two cycles after the request and sent the beats back to back.
 | Protocol models | no error, deadlock or unreached cover point | messages: 47,866 states, liveness proved; pipeline: 1,351,640 states; each of the five deliberate faulty variants is caught (`make model-fault`) | `make model` |
 | Controller mutants | every one killed, at most two waived | 28 rows: 24 killed, 2 proved equivalent (m139, m150), 2 waived (m124, m151) | `make mutants` |
 | Controller tests | every test passes | missed: 85 tests, each in the simulator and in Verilator, of which 82 pass and the three known failures `l1d_review3_hit_conflict_s1` to `_s3` fail | `make test` |
-| Synthesis, ASAP7 RVT, slow corner, 2.5 ns, with the macros | no negative setup slack | +2.0 ps by the synthesis tool's layout estimate; with ideal clocks before buffering six path groups are negative (see below); 36,976 cells of which 68 are macros, 5,137 flops, 17,301 um2 of which 12,384 um2 are the macros by their Liberty area | `make synth BLOCK=fdsp_l1d` |
-| Path groups before repair | no negative slack | C0_request -257.3, C0_held -316.7, M1_write_enable -288.5, M1_tag_write_enable +360.4, M1_tag_load_data +374.1, M1_bank_load_data +1913.0, M1_load_data -318.7, M1_tag_state +277.7, shared_memory +338.5, miss -332.8, reset +892.4, inputs -337.8, outputs +476.7 (ps) | `make synth BLOCK=fdsp_l1d` |
-| Layout, setup, 2.5 ns | no negative setup slack | worst +27.3 ps at WC, +317.9 ps at BC, total negative slack 0 | `make pnr BLOCK=fdsp_l1d` |
-| Layout, hold | no negative hold slack | worst +8.9 ps at BC, +42.3 ps at WC, total negative slack 0 | `make pnr BLOCK=fdsp_l1d` |
+| Synthesis, ASAP7 RVT, slow corner, 2.5 ns, with the macros | no negative setup slack | +8.0 ps by the synthesis tool's layout estimate; with ideal clocks before buffering six path groups are negative (see below); 36,868 cells of which 68 are macros, 5,138 flops, 17,297 um2 of which 12,384 um2 are the macros by their Liberty area | `make synth BLOCK=fdsp_l1d` |
+| Path groups before repair | no negative slack | C0_request -232.4, C0_held -314.6, M1_write_enable -268.2, M1_tag_write_enable +269.8, M1_tag_load_data +274.9, M1_bank_load_data +1931.9, M1_load_data -309.6, M1_tag_state +27.4, shared_memory +431.1, miss -390.4, reset +934.1, inputs -480.9, outputs +471.2 (ps) | `make synth BLOCK=fdsp_l1d` |
+| Layout, setup, 2.5 ns | no negative setup slack | worst +16.4 ps at WC, +310.0 ps at BC, total negative slack 0 | `make pnr BLOCK=fdsp_l1d` |
+| Layout, hold | no negative hold slack | worst +9.3 ps at BC, +39.4 ps at WC, total negative slack 0 | `make pnr BLOCK=fdsp_l1d` |
 | Layout, routing | every net routed, no DRC violation | 0 unrouted nets, 0 routing DRC violations | `make pnr BLOCK=fdsp_l1d` |
-| Layout, size | none | core 43,820 um2, cell area 19,915 um2 with the macros, utilization 45.5%, 62,949 cells without fill and taps of which 68 are macros, 5,205 registers (5,137 flops and the 68 macros), 0 latches | `make pnr BLOCK=fdsp_l1d` |
+| Layout, size | none | core 43,820 um2, cell area 19,904 um2 with the macros, utilization 45.4%, 63,112 cells without fill and taps of which 68 are macros, 5,206 registers (5,138 flops and the 68 macros), 0 latches | `make pnr BLOCK=fdsp_l1d` |
 | Routed netlist against the RTL | proved equal, macros compared at their pins | equivalent (mode replace, registers free, 68 macros compared at their pins) | `make pnr BLOCK=fdsp_l1d` |
-| Routed netlist from X, `l1d_cache_4k_s1` | passes, every control output known after reset | passes (25,598 cycles, 3,380 loads and 3,103 shared-memory requests checked), no cycle with an unknown control output | `make pnr BLOCK=fdsp_l1d` |
+| Routed netlist from X, `l1d_cache_4k_s1` | passes, every control output known after reset | passes (25,480 cycles, 3,380 loads and 3,106 shared-memory requests checked), no cycle with an unknown control output | `make pnr BLOCK=fdsp_l1d` |
 | Line and branch coverage | 90% of lines and branches before exclusions, every exclusion with its reason, every cover point hit | lines 99.5% (1048 of 1053) and branches 98.0% (351 of 358) of the files of `rtl/fdsp_l1d.f` before exclusions, 100% of both after the 12 listed exclusions, all 55 cover points hit (each blocking operation against the other port idle, in C0 or M1, or held; each kind of bank conflict; each fault cause; each maintenance command; each cache size) | `make coverage` |
-| Formal checks | one user per bank and edge, every granted access completes exactly once, grant order of memory effects with a same-cycle A and B pair free, shared-memory responses matched, no access 8 grant cycles old, a wait bound | bounded from reset at a small size (cache size 0, 8 doublewords per port): bank users to depth 12, exactly once 11, grant order 10 (SRAM part) and 13 (external, with response matching), age 20, a wait bound of 7 cycles 18; 8 jobs pass, and the same properties pass bound into the controller tests in the simulator | `make formal` |
+| Formal checks | one user per bank and edge, every granted access completes exactly once, grant order of memory effects with a same-cycle A and B pair free, shared-memory responses matched, no access 8 grant cycles old, a wait bound | bounded from reset at a small size (cache size 0, 8 doublewords per port): bank users to depth 12, exactly once 11, grant order 10 (SRAM part) and 13 (external, with response matching), age 17, a wait bound of 7 cycles 17; 8 jobs pass, and the same properties pass bound into the controller tests in the simulator | `make formal` |
 
 ## System testbench
 
@@ -661,22 +674,22 @@ The controller's own known issues and the limits of its checks:
   expects, which can start further conflicts. The same draw in the SRAM part meets the claim rule
   (`l1d_review3_sram_conflict_s1`). No load data or request differs from the reference model.
 - Six of the controller's path groups miss the clock before repair (`make synth BLOCK=fdsp_l1d`):
-  C0_request -257.3, C0_held -316.7, M1_write_enable -288.5, M1_load_data -318.7, miss -332.8 and
-  inputs -337.8 ps. The worst path runs from a field of port B's held entry through the age
-  choice, the M1 cancel and blocking-operation choice and the store write decision to a bank's
-  chip enable, about 55 cells deep. The synthesis tool's layout estimate meets the clock with only
-  +2.0 ps, and the layout met setup with +27.3 ps at WC (`make pnr BLOCK=fdsp_l1d`), so the RTL was
-  not changed. The C0 path and the M1 store write enable that were marked at risk before synthesis
-  are among these groups.
-- Hold at the fast corner is met with +8.9 ps (`make pnr BLOCK=fdsp_l1d`), less than the 15 ps
+  C0_request -232.4, C0_held -314.6, M1_write_enable -268.2, M1_load_data -309.6, miss -390.4 and
+  inputs -480.9 ps. The worst paths run from a field of a held entry through the age choice, the
+  M1 cancel and blocking-operation choice and the store write decision to a bank's chip enable or
+  the write queue, about 55 cells deep, and the inputs group from a request address through the
+  tag address and hit decision to the dirty bits. The synthesis tool's layout estimate meets the
+  clock with +8.0 ps, and the layout met setup with +16.4 ps at WC (`make pnr BLOCK=fdsp_l1d`), so
+  the RTL was not changed for timing. The C0 path and the M1 store write enable that were marked
+  at risk before synthesis are among these groups.
+- Hold at the fast corner is met with +9.3 ps (`make pnr BLOCK=fdsp_l1d`), less than the 15 ps
   margin that hold repair aims at, as for the cluster. Before routing, hold repair at the clock
   tree step stopped at its buffer limit with hold still missed, and the repair after global
   routing closed it.
 - The clock tree of the controller's layout reaches the macros earlier than the registers: the
-  clock tree step reports latencies of 87 to 351 ps and a skew of 263 ps, and the skew report after
-  global routing pairs a register at 349.6 ps with a tag macro at 83.3 ps. Paths from registers
+  clock tree step reports latencies of 96 to 366 ps and a skew of 270 ps. Paths from registers
   into the RAM pins lose this skew, and setup was met with it.
-- The layout's register count of the controller (5,205) includes the 68 macros, which the timing
+- The layout's register count of the controller (5,206) includes the 68 macros, which the timing
   tool counts as edge-triggered registers.
 - After a bank conflict between external accesses, a younger external access is still cancelled
   behind the held one where the two meet: a hit of the same set index, and a miss, post or
@@ -693,13 +706,13 @@ The controller's own known issues and the limits of its checks:
   changed the run's timing. The reference model is not changed here, and the Verilator run of the
   test, with other initial RAM contents, passes.
 - The controller's formal checks (`make formal`, jobs `l1d_core.*` and `l1d.*`) are bounded at
-  depths 10 to 20 from reset, because property-directed reachability did not finish on either
+  depths 10 to 17 from reset, because property-directed reachability did not finish on either
   harness within 12 minutes. They run at a small size: cache size 0, the tag unit and the RAM
   wrapper replaced by models, 8 doublewords per port, and in the core jobs models of the miss unit
   and the registers. Fills, victims, maintenance, size changes and protection faults are outside
   them. No access reached 4 grant cycles of age within the checked depth, so that none reaches 8,
   which the 4-bit grant sequence needs, rests beyond that depth on the bank scheduling checker of
-  every test and on argument. The wait bound of 7 cycles is likewise checked to depth 18 only. A
+  every test and on argument. The wait bound of 7 cycles is likewise checked to depth 17 only. A
   miss unit that lets a ninth request out was not caught within depth 13.
 - `make coverage` excludes 12 points of the controller, listed with reasons in
   `dv/l1d/coverage_waivers.txt`: ten arms that end in `return`, which Verilator 5.052 never
