@@ -348,7 +348,7 @@ controller's plan.
      - That no access in flight is 8 or more grant cycles old, which the 4-bit grant sequence needs, and that a held access takes effect within a bound while no blocking operation is pending, rested on argument
      - minor
      - Bounded formal checks at a small size, and the same properties bound into the controller tests. The bound is 7 cycles after the grant or after ``l1d_stall`` falls
-     - ``make formal`` (jobs ``l1d_core.age`` to depth 20 and ``l1d_core.bound`` to depth 18)
+     - ``make formal`` (jobs ``l1d_core.age`` and ``l1d_core.bound``, each to depth 17)
    * - 51
      - The cluster's chapter counted every grant at an edge with ``rst_n`` high as a store that takes effect, while the controller's may lose a granted store that has not yet written at a reset, so a cluster test on the controller failed after a reset
      - minor

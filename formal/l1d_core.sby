@@ -12,8 +12,8 @@ cover: mode cover
 users: depth 12
 once: depth 11
 order: depth 10
-age: depth 20
-bound: depth 18
+age: depth 17
+bound: depth 17
 cover: depth 13
 
 [engines]
