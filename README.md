@@ -473,16 +473,18 @@ are compared with the same values.
 
 `make sys-kernels` (or `make sys-fir`, `make sys-matvec`, `make sys-cfir`) runs each kernel with
 zero-wait program memory, once with its data in the SRAM part and once in cacheable shared memory
-after the warm-up pass, in both simulators, which gave the same figures. It prints the figure, the stall cycles by cause and
+after the warm-up pass, in both simulators. It prints the figure, the stall cycles by cause and
 the edges at which the first claims of both ports meet on one bank. The figures are reported and
 are not held to the requirements, which are stated for zero-wait data memory (see Measured
-results).
+results). The table gives the figures between the kernel's marks from the simulator's runs on the
+controller's release RTL. Earlier runs of both simulators on earlier RTL gave equal figures in the
+two.
 
 | Kernel | SRAM part | Cached shared memory |
 |---|---|---|
 | 64-tap FIR | 24.25 MACs per cycle, 641 stall cycles (257 bank conflict, 384 load data), 1,025 meeting edges | 24.25 MACs per cycle, 641 stall cycles (257 bank conflict, 384 load data), 1,025 meeting edges |
 | Complex matrix-vector | 97.9%, 0 stall cycles, 0 meeting edges | 97.9%, 0 stall cycles, 0 meeting edges |
-| Complex binary32 FIR | 6.37 multiplies per cycle, 993 stall cycles (961 bank conflict, 32 load data), 993 meeting edges | 6.04 multiplies per cycle, 1,278 stall cycles (all bank conflict), 1,153 meeting edges |
+| Complex binary32 FIR | 6.37 multiplies per cycle, 993 stall cycles (961 bank conflict, 32 load data), 993 meeting edges | 6.11 multiplies per cycle, 1,216 stall cycles (all bank conflict), 1,153 meeting edges |
 
 No miss, uncached access, write-buffer or grant-held stall falls between the marks of any kernel.
 The matrix-vector kernel's vector is placed two doublewords higher (`+ARRAY_OFFSET1=10`), which
@@ -513,12 +515,12 @@ again are left out, so the count is a lower bound of the conflicts.
 ### Known issues of the system testbench
 
 - The FIR and the complex binary32 FIR stay below their requirements on the controller (24.25
-  MACs and 6.04 to 6.37 multiplies per cycle, `make sys-kernels`), because their two sides claim
+  MACs and 6.11 to 6.37 multiplies per cycle, `make sys-kernels`), because their two sides claim
   one bank at most edges. The requirements are stated for zero-wait data memory and are met there
   (`make kernels`).
-- In cached memory the complex binary32 FIR stalls 1,278 cycles for 1,153 meeting edges, while in
+- In cached memory the complex binary32 FIR stalls 1,216 cycles for 1,153 meeting edges, while in
   the SRAM part every meeting edge costs exactly one cycle. This agrees with the controller's known
-  issue that a conflict between external accesses also delays the next external accesses.
+  issue that a hit can be cancelled behind an older held access of its set.
 - The cluster leaves reset later than the controller at the start of every run, because the
   testbench writes the SRAM part and sets up the controller first. Only the resets in mid-run
   (`sys_reset_miss_*`, `sys_reset_stall_s3`, `sys_first_load_*`) are shared.
