@@ -394,7 +394,7 @@ beat of a read two cycles after the request and sent the beats back to back.
 | Layout, size | none | core 43,820 um2, cell area 19,904 um2 with the macros, utilization 45.4%, 63,112 cells without fill and taps of which 68 are macros, 5,206 registers (5,138 flops and the 68 macros), 0 latches | `make pnr BLOCK=fdsp_l1d` |
 | Routed netlist against the RTL | proved equal, macros compared at their pins | equivalent (mode replace, registers free, 68 macros compared at their pins) | `make pnr BLOCK=fdsp_l1d` |
 | Routed netlist from X, `l1d_cache_4k_s1` | passes, every control output known after reset | passes (25,480 cycles, 3,380 loads and 3,106 shared-memory requests checked), no cycle with an unknown control output | `make pnr BLOCK=fdsp_l1d` |
-| Line and branch coverage | 90% of lines and branches before exclusions, every exclusion with its reason, every cover point hit | lines 99.5% (1048 of 1053) and branches 98.0% (351 of 358) of the files of `rtl/fdsp_l1d.f` before exclusions, 100% of both after the 12 listed exclusions, all 55 cover points hit (each blocking operation against the other port idle, in C0 or M1, or held; each kind of bank conflict; each fault cause; each maintenance command; each cache size) | `make coverage` |
+| Line and branch coverage | 90% of lines and branches before exclusions, every exclusion with its reason, every cover point hit | lines 99.5% (1063 of 1068) and branches 97.8% (354 of 362) of the files of `rtl/fdsp_l1d.f` before exclusions, and after the 12 listed exclusions 100% of lines and 99.7% of branches (one `else` arm of the bank scheduling never reached), over 82 controller tests with the known failures left out, all 55 cover points hit (each blocking operation against the other port idle, in C0 or M1, or held; each kind of bank conflict; each fault cause; each maintenance command; each cache size) | `make coverage` |
 | Formal checks | one user per bank and edge, every granted access completes exactly once, grant order of memory effects with a same-cycle A and B pair free, shared-memory responses matched, no access 8 grant cycles old, a wait bound | bounded from reset at a small size (cache size 0, 8 doublewords per port): bank users to depth 12, exactly once 11, grant order 10 (SRAM part) and 13 (external, with response matching), age 17, a wait bound of 7 cycles 17; 8 jobs pass, and the same properties pass bound into the controller tests in the simulator | `make formal` |
 
 ## System testbench
@@ -723,7 +723,9 @@ The controller's own known issues and the limits of its checks:
   macros adds no line points. The default arm of the bank scheduler's operation state counts as
   hit only through Verilator's random value before the first reset. Several cover points, among
   them maintenance commands 0, 2, 4 and 6 and each blocking operation beside a held access of the
-  other port, are reached in one or two runs only, so a change of seeds can leave them unhit.
+  other port, are reached in one or two runs only, so a change of seeds can leave them unhit. No
+  test reaches the wait of a pending blocking operation for an older held store (the `else` arm
+  at line 622 of `rtl/fdsp_l1d_bank_arb.sv` in `make coverage`), so that wait is unexercised.
 - The RAM wrapper holds its read data between reads with the macro models of `dv/macros/`, which
   are written here; the platform's own model does not promise it. No unit relies on the hold
   (mutant m151 is waived for this reason).
