@@ -20,7 +20,7 @@ set all_outs [all_outputs]
 set_output_delay -clock clk -max [expr {0.30 * $clk_period}] $all_outs
 set_output_delay -clock clk -min 0 $all_outs
 
-# Data-port requests leave 30% of the period for the controller's decode to its RAMs
+# Data-port requests leave 70% of the period for the controller's decode to its RAMs
 set data_requests [get_ports {da_req da_we da_addr* da_be* da_wdata* db_req db_we db_addr* db_be* db_wdata*}]
 set_output_delay -clock clk -max [expr {0.70 * $clk_period}] $data_requests
 
