@@ -158,6 +158,17 @@ NUM_CORES ?= 4
 SYNTH_NETLIST := $(SYNTH_DIR)/$(BLOCK).v
 RTL_FILES := $(addprefix rtl/,$(shell grep -v -E '^\s*(-|//|\#|$$)' $(BLOCK_LIST)))
 
+# Layout settings: the block's config and the files under pnr/ that it names
+PNR_SETTINGS := $(PNR_CONFIG) $(sort $(shell grep -o -E 'PROJECT_DIR./pnr/[[:alnum:]_./-]+' $(PNR_CONFIG) | cut -d / -f 2-))
+
+# The flow's steps do not depend on the values of its variables, so the layout is kept only while
+# the netlist, the SDC and the settings match those it started from
+PNR_SETTINGS_STAMP := $(PNR_DIR)/settings.sha256
+define pnr_current
+cmp -s $(SYNTH_NETLIST) $(PNR_RESULTS)/1_2_yosys.v && cmp -s $(BLOCK_SDC) $(PNR_RESULTS)/1_2_yosys.sdc && \
+  sha256sum $(PNR_SETTINGS) | cmp -s - $(PNR_SETTINGS_STAMP)
+endef
+
 # Gate-level test of each block on its routed netlist
 PNR_TEST_fdsp_cluster := loop_kernel
 PNR_TEST_TOP_fdsp_cluster := fdsp_tb_top
@@ -174,15 +185,20 @@ pnr:
 	@for file in $(RTL_FILES) $(BLOCK_SDC); do \
 	  [ $$file -ot $(SYNTH_NETLIST) ] || { echo "pnr: $$file is newer than $(SYNTH_NETLIST), run make synth BLOCK=$(BLOCK)"; exit 1; }; \
 	done
+	@for file in $(PNR_SETTINGS); do \
+	  [ -f $$file ] || { echo "pnr: $$file is missing, named in $(PNR_CONFIG)"; exit 1; }; \
+	done
 	@mkdir -p $(PNR_RESULTS)
-	@if ! cmp -s $(SYNTH_NETLIST) $(PNR_RESULTS)/1_2_yosys.v || ! cmp -s $(BLOCK_SDC) $(PNR_RESULTS)/1_2_yosys.sdc; then \
-	  echo "pnr: new netlist, starting the layout from the floorplan"; \
+	@if ! { $(pnr_current); }; then \
+	  echo "pnr: new netlist, SDC or settings, starting the layout from the floorplan"; \
 	  rm -rf $(PNR_DIR) && mkdir -p $(PNR_RESULTS) && \
-	  cp -p $(SYNTH_NETLIST) $(PNR_RESULTS)/1_2_yosys.v && cp -p $(BLOCK_SDC) $(PNR_RESULTS)/1_2_yosys.sdc; \
+	  cp -p $(SYNTH_NETLIST) $(PNR_RESULTS)/1_2_yosys.v && cp -p $(BLOCK_SDC) $(PNR_RESULTS)/1_2_yosys.sdc && \
+	  sha256sum $(PNR_SETTINGS) > $(PNR_SETTINGS_STAMP); \
 	fi
 	@echo "pnr: layout of $(BLOCK) on $(NUM_CORES) cores, log in $(PNR_DIR)/flow.log"
 	@$(call PNR_FLOW,$(PNR_DIR),$(PNR_CONFIG),$(NUM_CORES),$(PNR_DIR)/flow.log,$(BLOCK)) || \
 	  { tail -n 30 $(PNR_DIR)/flow.log; echo "pnr: the flow stopped, see $(PNR_DIR)/flow.log"; exit 1; }
+	@$(pnr_current) || { echo "pnr: the netlist, SDC or settings changed during the layout, run make pnr again"; exit 1; }
 	@status=0; \
 	echo "pnr: reading the layout reports"; \
 	python3 pnr/pnr_report.py $(PNR_DIR) $(BLOCK) | tee $(PNR_DIR)/summary.txt; \

@@ -166,6 +166,10 @@ netlist of `make synth`, with the settings of `pnr/config.mk` and the constraint
 `syn/fdsp_cluster.sdc`, which synthesis uses too. Nothing runs at reduced size or unit by unit.
 You must run `make synth` first, because `make pnr` refuses a netlist that is older than the RTL.
 The flow uses four cores unless you give `NUM_CORES`, and its files are in `build/pnr/`.
+`make pnr` starts the layout again from the floorplan when the netlist, the SDC, `pnr/config.mk`
+(`pnr/fdsp_l1d/config.mk` for the controller) or a file under `pnr/` that the config names, such as
+`pnr/figures.tcl`, has changed since the current layout began, and it fails if one of them changes
+while the flow runs.
 
 Setup is timed at the slow corner (WC, 0.63 V, 100 C) and hold at the fast corner (BC, 0.77 V,
 25 C), both with the RVT cells. The clock is 2,500 ps with 50 ps of uncertainty. Every input and
