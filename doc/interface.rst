@@ -460,7 +460,9 @@ slot whose p-bit is 0. This may continue into the following fetch packet. The
 execute packet's address is the address of its first slot. After a branch
 lands, dispatch begins at the first slot whose address is not below the
 target address; a target inside a 32-bit word selects that word. A target at
-the header word begins at the next fetch packet.
+the header word begins at the next fetch packet. Code must not run
+sequentially from the fetch packet at 0xFFFF_FFE0 into address 0, either in
+an execute packet that spans the two or in the packet that follows.
 
 An execute packet holds at most one instruction per unit and at most one NOP.
 
@@ -1306,7 +1308,8 @@ Return state
 On entry the branches in flight at the boundary packet P are saved as
 entries 1 to 5 of the return state of the level (IRQS and IRQT for
 maskable interrupts, NRQS and NRQT for NMI and exceptions), and the branch
-queue is cleared. Entry *k* means that P and the *k*-1 packets after it are
+queue is cleared. An entry that is not valid is saved with kind 0 and
+target 0. Entry *k* means that P and the *k*-1 packets after it are
 the remaining delay slots of that branch, so its target issues right after
 them.
 
@@ -1331,8 +1334,9 @@ NMIE and fetches from VTB + 64. If NMIE was already clear, EFR bit 30
 (nested exception) is set as well and NRP is overwritten. This is the case
 for an exception in the delay slots of B NRP, because NMIE is set only when
 its target reaches E1: the return state that B NRP was about to restore is
-lost. GIE and PGIE are not changed. Software clears bits 0 to 4 and 30 of
-EFR by writing it.
+lost. GIE and PGIE are not changed. Software sets and clears bits 0 to 4, 30
+and 31 of EFR by writing it, except that bit 31 reads 1 once the register
+files have flagged a double write (see Control registers).
 
 Interrupts
 ----------
@@ -1703,11 +1707,12 @@ cache's line state, the write queue, the registers and the fault record.
 The controller therefore keeps every such effect in grant order as well.
 An access in M1 is cancelled, held and run again from C0 when one of these
 holds. An access counts as waiting in a held entry from the edge at which it
-is held until the edge at which it passes C0 again, or for a store, until
-the edge at which it takes effect.
+is held until the edge at which it passes C0 again, or for a store that
+yielded its write edge, until the edge at which it takes effect.
 
-* an older access of its own port waits in a held entry, whatever the two
-  accesses are, so that each port returns its load data in grant order
+* an older access of its own port waits in a held entry to run C0 again,
+  whatever the two accesses are, so that each port returns its load data in
+  grant order
 * an older access of either port waits in a held entry, and either the
   access in M1 is a register access or records a fault, or the two
   accesses meet (see below)
@@ -1860,7 +1865,7 @@ Held accesses follow a few further rules, each of which the protocol models
        and the line is valid, clean and most recently used. After a failed
        beat, the last beat has been accepted and the line is left invalid
    * - Uncached load
-     - Its read doubleword response has been accepted
+     - In the cycle after its read doubleword response is accepted
    * - Store with the write buffer full
      - The store has been posted
    * - Store to MAINT_CMD
@@ -2302,9 +2307,10 @@ reaches lines of a region whose bit is already clear. Every dirty line that
 a writeback command walks becomes one write line, in walk order, behind
 every write already queued. A command completes after its walk is done and
 every write queued before or during it, its own write lines included, has
-received its response. At cache size 0 there is nothing to walk, and a
-command, like MAINT_CMD values 0 and 4, completes two cycles after it
-starts.
+received its response. At cache size 0 there is nothing to walk. Commands 0
+and 4 complete two cycles after they start, and the others three cycles
+after they start, or later while a write queued before them waits for its
+response.
 
 Where requests meet in the controller
 -------------------------------------
