@@ -428,10 +428,10 @@ from the grants which stores a reset leaves free. A store granted in cycle *g* w
 the end of cycle *g*+1 unless it is held, and its port's grant stays low while it is held. A store
 therefore counts as written when its port's grant is high in cycle *g*+2, or in a later cycle that
 ends before the first edge with `rst_n` low. A grant that rises only in the cycle that this edge
-ends proves nothing, because by one reading of Blocking operations the grant can rise while a held
-store runs its M1 again. Every other
-store granted before that edge is left free, and the log names each one. Each of its bytes may
-then hold its old or its new value, and no other. The first load of such a byte settles it: the
+ends proves nothing, because a store cancelled in M1 is held only until it passes C0 again, and its
+port's grant rises while it runs its M1 again (Pipeline and bank order in the specification). Every
+other store granted before that edge is left free, and the log names each one. Each of its bytes
+may then hold its old or its new value, and no other. The first load of such a byte settles it: the
 reference model takes the value that the load returned, and later loads must agree with it. A byte
 that no load reads may hold either value in the final comparison. Posted stores and cache lines
 need no such rule, because the testbench loads the shared memory with the model's memory at every
@@ -528,10 +528,10 @@ again are left out, so the count is a lower bound of the conflicts.
   grant is low in the second cycle after a store for another reason, for example while a younger
   load of that port waits after losing its bank, and stays low until the reset, the store is left
   free although it has written its bank. This is freer than the controller's rule.
-- The controller's chapter can be read two ways for a held store that runs its M1 again. Under
-  Blocking operations both grants rise in the cycle after the last held access has passed C0, and
-  a port keeps its grant low while it has an access in a held entry. Under Pipeline and bank
-  order a store counts as held until it takes effect. The testbench accepts either reading.
+- A store cancelled in M1 can be cancelled once more in the M1 that it runs with its port's grant
+  high, for example behind an older held load that misses when it runs again. The testbench
+  counts the store as written at the end of that cycle, so a reset while it waits again can fail
+  the test with a byte that the controller was allowed to lose.
 - Each free byte is checked on its own. Stores to one bank take effect in grant order, so the
   memory cannot keep a younger free store's bytes and lose an older one's, but the testbench does
   not check this across bytes.
