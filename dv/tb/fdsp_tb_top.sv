@@ -217,6 +217,15 @@ module fdsp_tb_top;
   int unsigned seed;
   int errors;
 
+  // Hand every issued packet to the test
+`ifndef FDSP_NETLIST
+  always @(posedge clk) begin
+    if (rst_n && test != null && u_dut.issue.stall === 1'b0 && u_dut.issue.e1_pkt.valid === 1'b1 &&
+        u_dut.issue.e1_kill === 1'b0)
+      test.issued(u_dut.issue.e1_pkt.addr, cycle);
+  end
+`endif
+
   // Resets placed at packets; the first trigger left arms when its packet issues
   bit reset_armed = 1'b0;
   int reset_delay;

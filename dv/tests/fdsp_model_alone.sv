@@ -40,6 +40,7 @@ module fdsp_model_alone;
   initial begin
     bit done, failed;
     store_xfer_t transfer;
+    int packets;
     errors = 0;
     if (!$value$plusargs("TEST=%s", test_name)) $fatal(1, "no +TEST given");
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -53,7 +54,9 @@ module fdsp_model_alone;
     done   = 0;
     failed = 0;
     while (!done && !failed && longint'(model.cycle) < test.max_cycles) begin
+      packets = model.packets;
       model.step();
+      if (model.packets != packets) test.issued(model.expected_addr, longint'(model.cycle) - 1);
       for (int side = 0; side < 2; side++) begin
         while (model.stores[side].size() > 0) begin
           transfer = model.stores[side].pop_front();

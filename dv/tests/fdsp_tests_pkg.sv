@@ -91,6 +91,10 @@ package fdsp_tests_pkg;
       return 0;
     endfunction
 
+    // Every packet that issues, with the clock count since reset
+    virtual function void issued(bit [31:0] addr, longint unsigned clock);
+    endfunction
+
     // Checks on the cycle and stall counts at the marks; returns the number of errors
     virtual function int measure(longint unsigned cycles[$], longint unsigned stalls[$]);
       return 0;
