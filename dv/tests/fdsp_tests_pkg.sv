@@ -268,6 +268,7 @@ package fdsp_tests_pkg;
   `include "fdsp_test_accept.svh"
   `include "fdsp_test_encodings.svh"
   `include "fdsp_test_release.svh"
+  `include "fdsp_test_loop_rate.svh"
 
   // Select an interrupt test by name
   function automatic fdsp_test create_irq_test(string name, int unsigned seed);
@@ -495,6 +496,7 @@ package fdsp_tests_pkg;
     if (test == null) test = create_accept_test(name, seed);
     if (test == null) test = create_encoding_test(name, seed);
     if (test == null) test = create_release_test(name, seed);
+    if (test == null) test = create_loop_rate_test(name, seed);
     return test;
   endfunction
 
