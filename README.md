@@ -611,6 +611,15 @@ its reason.
   branch without split accesses. That such a loop never stalls rests on the request order of the
   fetch unit, as the loop checks of `fe_full_loops` do. The specification states only that loops
   shorter than six packets stall.
+- Loops of N >= 6 packets with zero-wait memories should take max(N, F) cycles an iteration,
+  where F is the number of fetch packets that hold the loop. In 55 of the 128 loops of
+  `top_loop_rate_n6`, `_n7`, `_n9` and `_n12` they take longer (`make test`, listed in
+  `dv/known_failures.txt`). Loops of eight instructions a packet that start off a fetch-packet
+  boundary take N+6 cycles against N+1, loops of seven take one or five cycles more than allowed,
+  and six-packet loops of four that start at word 5, 6 or 7 take 7 cycles against 6. Loops of one
+  instruction a packet, and loops of full fetch packets from a boundary (`top_loop_rate_aligned`),
+  meet the rate. The nine loop-rate tests came after the run whose test counts are given under
+  Measured results.
 - The 21 front-end and dispatch mutants were run against each of the eight passing fixed seeds of
   `random_flow`, `random_layouts` with free branches and `random_flow_irq`, outside
   `make mutants`, through the Makefile's `build/mutants/<id>/result` rule with a copy of the table
