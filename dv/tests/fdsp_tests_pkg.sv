@@ -91,6 +91,10 @@ package fdsp_tests_pkg;
       return 0;
     endfunction
 
+    // Every packet that issues, with the clock count since reset
+    virtual function void issued(bit [31:0] addr, longint unsigned clock);
+    endfunction
+
     // Checks on the cycle and stall counts at the marks; returns the number of errors
     virtual function int measure(longint unsigned cycles[$], longint unsigned stalls[$]);
       return 0;
@@ -264,6 +268,7 @@ package fdsp_tests_pkg;
   `include "fdsp_test_accept.svh"
   `include "fdsp_test_encodings.svh"
   `include "fdsp_test_release.svh"
+  `include "fdsp_test_loop_rate.svh"
 
   // Select an interrupt test by name
   function automatic fdsp_test create_irq_test(string name, int unsigned seed);
@@ -491,6 +496,7 @@ package fdsp_tests_pkg;
     if (test == null) test = create_accept_test(name, seed);
     if (test == null) test = create_encoding_test(name, seed);
     if (test == null) test = create_release_test(name, seed);
+    if (test == null) test = create_loop_rate_test(name, seed);
     return test;
   endfunction
 
