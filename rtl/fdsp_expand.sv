@@ -69,10 +69,10 @@ module fdsp_expand
   end
 
   assign fbuf.redirect = redirect;
-  assign fbuf.redirect_addr = fe.redirect_addr[31:5];
+  assign fbuf.redirect_addr = fe.redirect_addr[31:1];
   assign fbuf.switch_tgt = switch_tgt;
   assign fbuf.tgt_start = tgt_start;
-  assign fbuf.tgt_addr = fe.tgt_req_addr[31:5];
+  assign fbuf.tgt_addr = fe.tgt_req_addr[31:1];
   assign fbuf.tgt_stop = tgt_stop;
   assign fbuf.tgt_left = fe.tgt_req_left;
   assign fbuf.cur_starved = starved_q;
@@ -236,7 +236,7 @@ module fdsp_expand
       end
       fe.first_pos[s] = first_q[s];
       fe.slot_ptr[s] = ptr_q[s];
-      fbuf.expanded[s] = {1'b0, pos_valid[s][0]} + {1'b0, pos_valid[s][1]};
+      fbuf.taken[s] = fe.take && take_sid == 1'(s);
       fbuf.pop[s] = pop[s];
     end
   end

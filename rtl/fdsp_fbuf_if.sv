@@ -14,8 +14,8 @@ interface fdsp_fbuf_if;
   logic [NUM_STREAMS-1:0][31:5] head_addr;
   logic [NUM_STREAMS-1:0] pop;
 
-  // Expanded packets held per stream, for the request order
-  logic [NUM_STREAMS-1:0][1:0] expanded;
+  // Execute packets DP takes from each stream, for the request order
+  logic [NUM_STREAMS-1:0] taken;
 
   // Issue cycles before the oldest pending target, 0 when it is due
   logic [2:0] tgt_left;
@@ -25,10 +25,10 @@ interface fdsp_fbuf_if;
 
   // Stream commands, applied at the end of the cycle
   logic redirect;
-  logic [31:5] redirect_addr;
+  logic [31:1] redirect_addr;
   logic switch_tgt;
   logic tgt_start;
-  logic [31:5] tgt_addr;
+  logic [31:1] tgt_addr;
   logic tgt_stop;
 
   modport fetch(
@@ -37,7 +37,7 @@ interface fdsp_fbuf_if;
       output head_data,
       output head_addr,
       input pop,
-      input expanded,
+      input taken,
       input tgt_left,
       input cur_starved,
       input redirect,
@@ -54,7 +54,7 @@ interface fdsp_fbuf_if;
       input head_data,
       input head_addr,
       output pop,
-      output expanded,
+      output taken,
       output tgt_left,
       output cur_starved,
       output redirect,

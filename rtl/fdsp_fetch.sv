@@ -22,8 +22,9 @@ module fdsp_fetch
   localparam int unsigned COUNT_W = 4;
   localparam int unsigned STREAMS = 2;
   localparam int unsigned RESERVED = 2;
-  localparam int unsigned TGT_PACKETS = 4;
-  localparam int unsigned TGT_COUNT_W = 3;
+  localparam int unsigned TGT_PACKETS = 5;
+  localparam int unsigned ENDS_W = 7;
+  localparam int unsigned OFFSET_W = 4;
 
   typedef enum logic [1:0] {
     ENT_FREE  = 2'd0,
@@ -35,6 +36,7 @@ module fdsp_fetch
   // Buffer entries
   entry_state_e ent_state[ENTRIES];
   logic ent_sid[ENTRIES];
+  logic ent_first[ENTRIES];
   logic [FETCH_BITS-1:0] ent_data[ENTRIES];
 
   // Streams by id
@@ -42,7 +44,14 @@ module fdsp_fetch
   logic [STREAMS-1:0] strm_active;
   logic [31:5] strm_next[STREAMS];
   logic [31:5] strm_head[STREAMS];
-  logic [TGT_COUNT_W-1:0] tgt_reqs;
+
+  // Packet ends held or requested per stream, a requested fetch packet counted as one
+  logic [ENDS_W-1:0] strm_ends[STREAMS];
+  logic [STREAMS-1:0] strm_fresh;
+  logic [OFFSET_W-1:0] strm_start[STREAMS];
+
+  // Fetch packets still to request for the target's first execute packet
+  logic [1:0] tgt_first_left;
 
   // Per-stream order of entries, oldest first
   logic [IDX_W-1:0] ord_idx[STREAMS][ENTRIES];
@@ -68,7 +77,14 @@ module fdsp_fetch
 
   logic [COUNT_W-1:0] usable_count;
   logic [IDX_W-1:0] free_idx;
-  logic [COUNT_W-1:0] cur_ahead;
+  logic [STREAMS-1:0] restart_sid;
+  logic alloc_first;
+  logic rsp_counted;
+  logic [OFFSET_W-1:0] rsp_start;
+  logic [3:0] rsp_ends;
+  logic [ENDS_W-1:0] ends_now[STREAMS];
+  logic [1:0] tgt_first_need;
+  logic tgt_urgent;
   logic tgt_on;
   logic tgt_due;
   logic cur_room;
@@ -96,6 +112,39 @@ module fdsp_fetch
 
   assign tgt_sid = ~cur_sid;
 
+  // Count the packet ends of a fetch packet from a start slot on
+  // Every fetch packet of legal code holds at least one end, since a packet has at most eight
+  // slots, so a requested packet counts as one until its data tells.
+  function automatic logic [3:0] packet_ends(input logic [FETCH_BITS-1:0] data,
+                                              input logic [OFFSET_W-1:0] start);
+    // Only the layout and p-bits of a header are read
+    // verilator lint_off UNUSEDSIGNAL
+    header_t hdr;
+    // verilator lint_on UNUSEDSIGNAL
+    logic is_hdr;
+    logic no_compact;
+    logic [3:0] ends;
+    hdr = header_t'(data[FETCH_BITS-1-:XLEN]);
+    is_hdr = hdr.sig == HEADER_SIG;
+    no_compact = is_hdr && hdr.layout == '0;
+    ends = '0;
+    for (int w = 0; w < FETCH_WORDS; w++) begin
+      logic [OFFSET_W-1:0] low_half;
+      logic [OFFSET_W-1:0] high_half;
+      low_half  = {3'(w), 1'b0};
+      high_half = {3'(w), 1'b1};
+      if (is_hdr && !no_compact && w < FETCH_WORDS - 1 && hdr.layout[w]) begin
+        if (low_half >= start && !hdr.pbits[2*w]) ends = ends + 1'b1;
+        if (high_half >= start && !hdr.pbits[2*w+1]) ends = ends + 1'b1;
+      end else if (w < FETCH_WORDS - 1 || !is_hdr || no_compact) begin
+        if (high_half >= start && !(no_compact ? UNDEF_SLOT[0] : data[w*XLEN])) begin
+          ends = ends + 1'b1;
+        end
+      end
+    end
+    return ends;
+  endfunction
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       rsp_ready_q <= 1'b0;
@@ -104,15 +153,18 @@ module fdsp_fetch
     end
   end
 
-  // Streams dropped by this cycle's commands
+  // Streams dropped and restarted by this cycle's commands
   always_comb begin
     drop_sid = '0;
+    restart_sid = '0;
     if (fbuf.redirect) begin
       drop_sid = '1;
+      restart_sid[cur_sid] = 1'b1;
     end else if (fbuf.switch_tgt) begin
       drop_sid[cur_sid] = 1'b1;
     end else if (fbuf.tgt_start || fbuf.tgt_stop) begin
       drop_sid[tgt_sid] = 1'b1;
+      restart_sid[tgt_sid] = fbuf.tgt_start;
     end
   end
 
@@ -131,28 +183,41 @@ module fdsp_fetch
   end
 
   // Order requests as DP will use them
+  // Both budgets count execute packets, by their ends, because one fetch packet can hold anything
+  // from part of one to fourteen. The current stream is fetched until its ends cover the packets
+  // left before the target. The target is fetched until its ends cover five packets, so that the
+  // switch cycle can serve the rest of its stream and the next target's start its own first.
   always_comb begin
-    cur_ahead = ord_count[cur_sid] + COUNT_W'(fbuf.expanded[cur_sid]);
     tgt_on = strm_active[tgt_sid];
     tgt_due = fbuf.tgt_left == '0;
     cur_room = ord_count[cur_sid] < COUNT_W'(ENTRIES - RESERVED);
     tgt_room = ord_count[tgt_sid] < COUNT_W'(ENTRIES - RESERVED);
 
-    cur_want = strm_active[cur_sid] && cur_room &&
-        (!tgt_on || (!tgt_due && cur_ahead < COUNT_W'(fbuf.tgt_left)));
-    tgt_want = tgt_on && tgt_room && (tgt_reqs < TGT_COUNT_W'(TGT_PACKETS) || tgt_due);
+    // A target that starts past its fetch packet's first word may need two for its first packet
+    tgt_first_need = fbuf.tgt_start ? ((fbuf.tgt_addr[4:1] != '0) ? 2'd2 : 2'd1) : tgt_first_left;
+
+    // Such a target's first request goes ahead of a current-stream request that the count asks
+    // for only because it takes each outstanding fetch packet as one end. If the current stream
+    // does need it, its loop lies in one more fetch packet than it has packets.
+    tgt_urgent = (tgt_on || fbuf.tgt_start) && tgt_first_need == 2'd2 &&
+        ENDS_W'(fbuf.tgt_left) < ends_now[cur_sid] + ENDS_W'(tgt_first_need);
+
+    cur_want = strm_active[cur_sid] && cur_room && !tgt_urgent &&
+        (!tgt_on || (!tgt_due && ends_now[cur_sid] < ENDS_W'(fbuf.tgt_left)));
+    tgt_want = tgt_on && tgt_room && (ends_now[tgt_sid] < ENDS_W'(TGT_PACKETS) || tgt_due);
 
     // Apply this cycle's commands
     if (fbuf.tgt_start) begin
-      cur_want = strm_active[cur_sid] && cur_room && !tgt_due &&
-          cur_ahead < COUNT_W'(fbuf.tgt_left);
+      cur_want = strm_active[cur_sid] && cur_room && !tgt_due && !tgt_urgent &&
+          ends_now[cur_sid] < ENDS_W'(fbuf.tgt_left);
       tgt_want = 1'b1;
     end else if (fbuf.tgt_stop) begin
       cur_want = strm_active[cur_sid] && cur_room;
       tgt_want = 1'b0;
     end
-    // A packet that spans into a fetch packet beyond the count would otherwise never be fetched
-    if (fbuf.cur_starved && ord_count[cur_sid] == '0 && cur_room && !(tgt_on && tgt_due)) begin
+    // An illegal packet of nine chained slots leaves the count short of its end
+    if (fbuf.cur_starved && ord_count[cur_sid] == '0 && strm_ends[cur_sid] == '0 && cur_room &&
+        !(tgt_on && tgt_due)) begin
       cur_want = 1'b1;
     end
     if (fbuf.redirect) begin
@@ -163,14 +228,15 @@ module fdsp_fetch
     pg_load = !pg_valid || pf_req_ready;
     alloc = pg_load && usable_count != '0 && (cur_want || tgt_want);
     alloc_sid = cur_want ? cur_sid : tgt_sid;
+    alloc_first = restart_sid[alloc_sid] || strm_fresh[alloc_sid];
 
     // Select the following address from increments formed beside the choice
     if (fbuf.redirect) begin
-      alloc_addr = fbuf.redirect_addr;
-      alloc_next = fbuf.redirect_addr + 1'b1;
+      alloc_addr = fbuf.redirect_addr[31:5];
+      alloc_next = fbuf.redirect_addr[31:5] + 1'b1;
     end else if (!cur_want && fbuf.tgt_start) begin
-      alloc_addr = fbuf.tgt_addr;
-      alloc_next = fbuf.tgt_addr + 1'b1;
+      alloc_addr = fbuf.tgt_addr[31:5];
+      alloc_next = fbuf.tgt_addr[31:5] + 1'b1;
     end else begin
       alloc_addr = strm_next[alloc_sid];
       alloc_next = strm_next_plus[alloc_sid];
@@ -234,6 +300,7 @@ module fdsp_fetch
     for (int e = 0; e < ENTRIES; e++) begin
       if (alloc && free_idx == IDX_W'(e)) begin
         ent_sid[e] <= alloc_sid;
+        ent_first[e] <= alloc_first;
       end
       if (rsp_fire && rsp_idx == IDX_W'(e)) begin
         ent_data[e] <= pf_rsp_data;
@@ -250,31 +317,76 @@ module fdsp_fetch
       strm_next[1] <= '0;
       strm_head[0] <= {boot_addr, 4'd0};
       strm_head[1] <= '0;
-      tgt_reqs <= '0;
     end else begin
       for (int s = 0; s < STREAMS; s++) begin
         if (fbuf.pop[s]) strm_head[s] <= strm_head[s] + 1'b1;
         if (alloc && alloc_sid == 1'(s)) strm_next[s] <= alloc_next;
       end
-      if (alloc && alloc_sid == tgt_sid && tgt_reqs < TGT_COUNT_W'(TGT_PACKETS)) begin
-        tgt_reqs <= tgt_reqs + 1'b1;
-      end
 
       if (fbuf.redirect) begin
         strm_active[cur_sid] <= 1'b1;
         strm_active[tgt_sid] <= 1'b0;
-        strm_head[cur_sid] <= fbuf.redirect_addr;
-        if (!alloc) strm_next[cur_sid] <= fbuf.redirect_addr;
+        strm_head[cur_sid] <= fbuf.redirect_addr[31:5];
+        if (!alloc) strm_next[cur_sid] <= fbuf.redirect_addr[31:5];
       end else if (fbuf.switch_tgt) begin
         cur_sid <= tgt_sid;
         strm_active[cur_sid] <= 1'b0;
       end else if (fbuf.tgt_start) begin
         strm_active[tgt_sid] <= 1'b1;
-        strm_head[tgt_sid] <= fbuf.tgt_addr;
-        if (!(alloc && alloc_sid == tgt_sid)) strm_next[tgt_sid] <= fbuf.tgt_addr;
-        tgt_reqs <= (alloc && alloc_sid == tgt_sid) ? TGT_COUNT_W'(1) : '0;
+        strm_head[tgt_sid] <= fbuf.tgt_addr[31:5];
+        if (!(alloc && alloc_sid == tgt_sid)) strm_next[tgt_sid] <= fbuf.tgt_addr[31:5];
       end else if (fbuf.tgt_stop) begin
         strm_active[tgt_sid] <= 1'b0;
+      end
+    end
+  end
+
+  // Count packet ends per stream
+  // A response adds its fetch packet's ends in place of the one it was counted as, and each
+  // packet DP takes removes one. The first fetch packet of a stream counts only from its start
+  // slot, and as nothing until it arrives.
+  assign rsp_counted = rsp_fire && ent_state[rsp_idx] == ENT_PEND;
+  assign rsp_start = ent_first[rsp_idx] ? strm_start[ent_sid[rsp_idx]] : '0;
+  assign rsp_ends = packet_ends(pf_rsp_data, rsp_start);
+
+  // Take the arriving fetch packet's ends into this cycle's choice
+  always_comb begin
+    for (int s = 0; s < STREAMS; s++) begin
+      ends_now[s] = strm_ends[s];
+      if (rsp_counted && ent_sid[rsp_idx] == 1'(s)) begin
+        ends_now[s] = strm_ends[s] + ENDS_W'(rsp_ends) - ENDS_W'(!ent_first[rsp_idx]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int s = 0; s < STREAMS; s++) begin
+        strm_ends[s] <= '0;
+        strm_start[s] <= '0;
+      end
+      strm_fresh <= '0;
+      tgt_first_left <= '0;
+    end else begin
+      if (fbuf.tgt_start || (alloc && alloc_sid == tgt_sid)) begin
+        tgt_first_left <= (alloc && alloc_sid == tgt_sid && tgt_first_need != '0) ?
+            tgt_first_need - 1'b1 : tgt_first_need;
+      end
+
+      for (int s = 0; s < STREAMS; s++) begin
+        logic [ENDS_W-1:0] ends;
+        ends = ends_now[s];
+        if (alloc && alloc_sid == 1'(s) && !alloc_first) ends = ends + 1'b1;
+        // An illegal packet of nine chained slots is taken without an end
+        if (fbuf.taken[s] && ends != '0) ends = ends - 1'b1;
+        strm_ends[s] <= drop_sid[s] ? '0 : ends;
+
+        if (restart_sid[s]) begin
+          strm_fresh[s] <= !(alloc && alloc_sid == 1'(s));
+          strm_start[s] <= fbuf.redirect ? fbuf.redirect_addr[4:1] : fbuf.tgt_addr[4:1];
+        end else if (alloc && alloc_sid == 1'(s)) begin
+          strm_fresh[s] <= 1'b0;
+        end
       end
     end
   end

@@ -4,7 +4,8 @@ module fdsp_fetch_checker #(
     parameter int unsigned ENTRIES = 8,
     parameter int unsigned COUNT_W = 4,
     parameter int unsigned RESERVED = 2,
-    parameter int unsigned TGT_PACKETS = 4
+    parameter int unsigned TGT_PACKETS = 4,
+    parameter int unsigned ENDS_W = 7
 ) (
     input logic clk,
     input logic rst_n,
@@ -21,11 +22,17 @@ module fdsp_fetch_checker #(
     input logic tgt_due,
     input logic switch_tgt,
     input logic tgt_stop,
+    input logic tgt_on,
+    input logic redirect,
     input logic [COUNT_W-1:0] usable_count,
     input logic [COUNT_W-1:0] held_cur,
     input logic [COUNT_W-1:0] held_tgt,
     input logic [COUNT_W-1:0] out_count,
-    input logic [2:0] tgt_reqs,
+    input logic [2:0] tgt_left,
+    input logic [ENDS_W-1:0] cur_ends,
+    input logic [ENDS_W-1:0] tgt_ends,
+    input logic [1:0][ENDS_W-1:0] ends,
+    input logic cur_starved,
     input logic rsp_entry_waiting
 );
 
@@ -90,10 +97,19 @@ module fdsp_fetch_checker #(
   a_target_limit :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(held_tgt) <= ENTRIES - RESERVED);
 
-  // The target gets its packet and the next three until it is due
-  a_target_count :
+  // Each stream is fetched only while its packet ends fall short of its budget
+  a_target_budget :
   assert property (@(posedge clk) disable iff (!rst_n)
-    alloc && alloc_to_tgt && !tgt_start && !tgt_due |-> 32'(tgt_reqs) < TGT_PACKETS);
+    alloc && alloc_to_tgt && !tgt_start && !tgt_due |-> 32'(tgt_ends) < TGT_PACKETS);
+
+  a_current_budget :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    alloc && !alloc_to_tgt && tgt_on && !tgt_stop && !redirect && !cur_starved |-> cur_ends < ENDS_W'(tgt_left));
+
+  // Eight fetch packets of fourteen slots bound the count
+  a_ends_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    32'(ends[0]) <= ENTRIES * 14 && 32'(ends[1]) <= ENTRIES * 14);
 
   // A switch finds the current stream's requests stopped, since its entries are dropped now
   a_no_request_for_dropped_stream :
@@ -111,7 +127,8 @@ bind fdsp_fetch fdsp_fetch_checker #(
     .ENTRIES(ENTRIES),
     .COUNT_W(COUNT_W),
     .RESERVED(RESERVED),
-    .TGT_PACKETS(TGT_PACKETS)
+    .TGT_PACKETS(TGT_PACKETS),
+    .ENDS_W(ENDS_W)
 ) u_checker (
     .clk(clk),
     .rst_n(rst_n),
@@ -128,10 +145,16 @@ bind fdsp_fetch fdsp_fetch_checker #(
     .tgt_due(tgt_on && tgt_due),
     .switch_tgt(fbuf.switch_tgt),
     .tgt_stop(fbuf.tgt_stop),
+    .tgt_on(tgt_on),
+    .redirect(fbuf.redirect),
     .usable_count(usable_count),
     .held_cur(ord_count[cur_sid]),
     .held_tgt(ord_count[tgt_sid]),
     .out_count(out_count),
-    .tgt_reqs(tgt_reqs),
+    .tgt_left(fbuf.tgt_left),
+    .cur_ends(ends_now[cur_sid]),
+    .tgt_ends(ends_now[tgt_sid]),
+    .ends({strm_ends[1], strm_ends[0]}),
+    .cur_starved(fbuf.cur_starved),
     .rsp_entry_waiting(ent_state[rsp_idx] == ENT_PEND || ent_state[rsp_idx] == ENT_DROP)
 );

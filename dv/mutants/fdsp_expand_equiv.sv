@@ -11,14 +11,14 @@ module fdsp_expand_equiv
     input logic [1:0][FETCH_BITS-1:0] head_data,
     input logic [1:0][31:5] head_addr,
     output logic [1:0] pop,
-    output logic [1:0][1:0] expanded,
+    output logic [1:0] taken,
     output logic [2:0] tgt_left,
     output logic cur_starved,
     output logic redirect_out,
-    output logic [31:5] redirect_out_addr,
+    output logic [31:1] redirect_out_addr,
     output logic switch_tgt,
     output logic tgt_start,
-    output logic [31:5] tgt_addr,
+    output logic [31:1] tgt_addr,
     output logic tgt_stop,
 
     output logic cur_sid,
@@ -54,7 +54,7 @@ module fdsp_expand_equiv
   assign fbuf.head_data = head_data;
   assign fbuf.head_addr = head_addr;
   assign pop = fbuf.pop;
-  assign expanded = fbuf.expanded;
+  assign taken = fbuf.taken;
   assign tgt_left = fbuf.tgt_left;
   assign cur_starved = fbuf.cur_starved;
   assign redirect_out = fbuf.redirect;
