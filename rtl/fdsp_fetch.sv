@@ -53,6 +53,10 @@ module fdsp_fetch
   // Fetch packets still to request for the target's first execute packet
   logic [1:0] tgt_first_left;
 
+  // Last cycle's request, counted one cycle late to keep the choice off the count
+  logic counted_q;
+  logic counted_sid_q;
+
   // Per-stream order of entries, oldest first
   logic [IDX_W-1:0] ord_idx[STREAMS][ENTRIES];
   logic [IDX_W-1:0] ord_rd[STREAMS];
@@ -349,14 +353,28 @@ module fdsp_fetch
   assign rsp_start = ent_first[rsp_idx] ? strm_start[ent_sid[rsp_idx]] : '0;
   assign rsp_ends = packet_ends(pf_rsp_data, rsp_start);
 
-  // Take the arriving fetch packet's ends into this cycle's choice
+  // Take last cycle's request and the arriving fetch packet's ends into this cycle's choice
   always_comb begin
     for (int s = 0; s < STREAMS; s++) begin
-      ends_now[s] = strm_ends[s];
-      if (rsp_counted && ent_sid[rsp_idx] == 1'(s)) begin
-        ends_now[s] = strm_ends[s] + ENDS_W'(rsp_ends) - ENDS_W'(!ent_first[rsp_idx]);
-      end
+      logic [ENDS_W-1:0] base;
+      logic rsp_here;
+      rsp_here = rsp_counted && ent_sid[rsp_idx] == 1'(s);
+      base = strm_ends[s] + ENDS_W'(counted_q && counted_sid_q == 1'(s)) -
+          ENDS_W'(rsp_here && !ent_first[rsp_idx]);
+      ends_now[s] = rsp_here ? base + ENDS_W'(rsp_ends) : base;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      counted_q <= 1'b0;
+    end else begin
+      counted_q <= alloc && !alloc_first && !drop_sid[alloc_sid];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (alloc) counted_sid_q <= alloc_sid;
   end
 
   always_ff @(posedge clk) begin
@@ -376,7 +394,6 @@ module fdsp_fetch
       for (int s = 0; s < STREAMS; s++) begin
         logic [ENDS_W-1:0] ends;
         ends = ends_now[s];
-        if (alloc && alloc_sid == 1'(s) && !alloc_first) ends = ends + 1'b1;
         // An illegal packet of nine chained slots is taken without an end
         if (fbuf.taken[s] && ends != '0) ends = ends - 1'b1;
         strm_ends[s] <= drop_sid[s] ? '0 : ends;
