@@ -987,3 +987,30 @@ ARGS_alone_loop_rate_n9 = +TEST=loop_rate_n9
 TOP_alone_loop_rate_n12 = fdsp_model_alone
 FILES_alone_loop_rate_n12 = dv/tests/model_alone.f
 ARGS_alone_loop_rate_n12 = +TEST=loop_rate_n12
+
+# Loop rate with zero-wait memories in fetch packets with headers: loops of 6, 7 and 9 packets of
+# 2, 5 and 8 slots at six start words and halfwords, laid out as compact pairs wherever they fit,
+# as pairs and 32-bit words in turn, with one pair a fetch packet, or alternating with plain fetch
+# packets
+TESTS += top_loop_rate_compact_n6 top_loop_rate_compact_n7 top_loop_rate_compact_n9
+TOP_top_loop_rate_compact_n6 = fdsp_tb_top
+FILES_top_loop_rate_compact_n6 = dv/tb/fdsp_tb.f
+ARGS_top_loop_rate_compact_n6 = +TEST=loop_rate_compact_n6 +FETCH_WAIT=zero +DATA_WAIT=zero
+TOP_top_loop_rate_compact_n7 = fdsp_tb_top
+FILES_top_loop_rate_compact_n7 = dv/tb/fdsp_tb.f
+ARGS_top_loop_rate_compact_n7 = +TEST=loop_rate_compact_n7 +FETCH_WAIT=zero +DATA_WAIT=zero
+TOP_top_loop_rate_compact_n9 = fdsp_tb_top
+FILES_top_loop_rate_compact_n9 = dv/tb/fdsp_tb.f
+ARGS_top_loop_rate_compact_n9 = +TEST=loop_rate_compact_n9 +FETCH_WAIT=zero +DATA_WAIT=zero
+
+# The same programs on the reference model alone, held to exactly N cycles an iteration
+TESTS += alone_loop_rate_compact_n6 alone_loop_rate_compact_n7 alone_loop_rate_compact_n9
+TOP_alone_loop_rate_compact_n6 = fdsp_model_alone
+FILES_alone_loop_rate_compact_n6 = dv/tests/model_alone.f
+ARGS_alone_loop_rate_compact_n6 = +TEST=loop_rate_compact_n6 +EXACT_RATE
+TOP_alone_loop_rate_compact_n7 = fdsp_model_alone
+FILES_alone_loop_rate_compact_n7 = dv/tests/model_alone.f
+ARGS_alone_loop_rate_compact_n7 = +TEST=loop_rate_compact_n7 +EXACT_RATE
+TOP_alone_loop_rate_compact_n9 = fdsp_model_alone
+FILES_alone_loop_rate_compact_n9 = dv/tests/model_alone.f
+ARGS_alone_loop_rate_compact_n9 = +TEST=loop_rate_compact_n9 +EXACT_RATE

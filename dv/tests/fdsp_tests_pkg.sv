@@ -269,6 +269,7 @@ package fdsp_tests_pkg;
   `include "fdsp_test_encodings.svh"
   `include "fdsp_test_release.svh"
   `include "fdsp_test_loop_rate.svh"
+  `include "fdsp_test_loop_rate_compact.svh"
 
   // Select an interrupt test by name
   function automatic fdsp_test create_irq_test(string name, int unsigned seed);
@@ -497,6 +498,7 @@ package fdsp_tests_pkg;
     if (test == null) test = create_encoding_test(name, seed);
     if (test == null) test = create_release_test(name, seed);
     if (test == null) test = create_loop_rate_test(name, seed);
+    if (test == null) test = create_compact_loop_rate_test(name, seed);
     return test;
   endfunction
 
