@@ -25,6 +25,8 @@ module fdsp_fetch
   localparam int unsigned TGT_PACKETS = 5;
   localparam int unsigned ENDS_W = 7;
   localparam int unsigned OFFSET_W = 4;
+  localparam int unsigned HALVES = 2 * FETCH_WORDS;
+  localparam int unsigned ENDS_COUNT_W = 5;
 
   typedef enum logic [1:0] {
     ENT_FREE  = 2'd0,
@@ -85,7 +87,8 @@ module fdsp_fetch
   logic alloc_first;
   logic rsp_counted;
   logic [OFFSET_W-1:0] rsp_start;
-  logic [3:0] rsp_ends;
+  logic [HALVES-1:0] rsp_keep;
+  logic [ENDS_COUNT_W-1:0] rsp_ends;
   logic [ENDS_W-1:0] ends_now[STREAMS];
   logic [1:0] tgt_first_need;
   logic tgt_urgent;
@@ -116,37 +119,43 @@ module fdsp_fetch
 
   assign tgt_sid = ~cur_sid;
 
-  // Count the packet ends of a fetch packet from a start slot on
+  // Mark the packet ends of a fetch packet by the last halfword of their slots
   // Every fetch packet of legal code holds at least one end, since a packet has at most eight
   // slots, so a requested packet counts as one until its data tells.
-  function automatic logic [3:0] packet_ends(input logic [FETCH_BITS-1:0] data,
-                                              input logic [OFFSET_W-1:0] start);
+  function automatic logic [HALVES-1:0] end_marks(input logic [FETCH_BITS-1:0] data);
     // Only the layout and p-bits of a header are read
     // verilator lint_off UNUSEDSIGNAL
     header_t hdr;
     // verilator lint_on UNUSEDSIGNAL
     logic is_hdr;
-    logic no_compact;
-    logic [3:0] ends;
+    logic [HALVES-1:0] marks;
     hdr = header_t'(data[FETCH_BITS-1-:XLEN]);
     is_hdr = hdr.sig == HEADER_SIG;
-    no_compact = is_hdr && hdr.layout == '0;
-    ends = '0;
-    for (int w = 0; w < FETCH_WORDS; w++) begin
-      logic [OFFSET_W-1:0] low_half;
-      logic [OFFSET_W-1:0] high_half;
-      low_half  = {3'(w), 1'b0};
-      high_half = {3'(w), 1'b1};
-      if (is_hdr && !no_compact && w < FETCH_WORDS - 1 && hdr.layout[w]) begin
-        if (low_half >= start && !hdr.pbits[2*w]) ends = ends + 1'b1;
-        if (high_half >= start && !hdr.pbits[2*w+1]) ends = ends + 1'b1;
-      end else if (w < FETCH_WORDS - 1 || !is_hdr || no_compact) begin
-        if (high_half >= start && !(no_compact ? UNDEF_SLOT[0] : data[w*XLEN])) begin
-          ends = ends + 1'b1;
+    marks = '0;
+    // A header that marks no compact word makes every slot undefined, with its p-bit set
+    if (!(is_hdr && hdr.layout == '0)) begin
+      for (int w = 0; w < FETCH_WORDS; w++) begin
+        if (is_hdr && w < FETCH_WORDS - 1 && hdr.layout[w]) begin
+          marks[2*w]   = !hdr.pbits[2*w];
+          marks[2*w+1] = !hdr.pbits[2*w+1];
+        end else if (!is_hdr || w < FETCH_WORDS - 1) begin
+          marks[2*w+1] = !data[w*XLEN];
         end
       end
     end
-    return ends;
+    return marks;
+  endfunction
+
+  // Count marks four at a time, then add the groups
+  function automatic logic [ENDS_COUNT_W-1:0] count_marks(input logic [HALVES-1:0] marks);
+    logic [ENDS_COUNT_W-1:0] total;
+    total = '0;
+    for (int g = 0; g < HALVES / 4; g++) begin
+      logic [2:0] group;
+      group = 3'(marks[4*g]) + 3'(marks[4*g+1]) + 3'(marks[4*g+2]) + 3'(marks[4*g+3]);
+      total = total + ENDS_COUNT_W'(group);
+    end
+    return total;
   endfunction
 
   always_ff @(posedge clk) begin
@@ -351,7 +360,14 @@ module fdsp_fetch
   // slot, and as nothing until it arrives.
   assign rsp_counted = rsp_fire && ent_state[rsp_idx] == ENT_PEND;
   assign rsp_start = ent_first[rsp_idx] ? strm_start[ent_sid[rsp_idx]] : '0;
-  assign rsp_ends = packet_ends(pf_rsp_data, rsp_start);
+  // Keep the ends from the start slot on, with a mask that comes from flops alone
+  always_comb begin
+    for (int h = 0; h < HALVES; h++) begin
+      rsp_keep[h] = OFFSET_W'(h) >= rsp_start;
+    end
+  end
+
+  assign rsp_ends = count_marks(end_marks(pf_rsp_data) & rsp_keep);
 
   // Take last cycle's request and the arriving fetch packet's ends into this cycle's choice
   always_comb begin
@@ -429,7 +445,9 @@ module fdsp_fetch
         end else begin
           if (pop) ord_rd[s] <= ord_rd[s] + 1'b1;
           if (push) ord_wr[s] <= ord_wr[s] + 1'b1;
-          ord_count[s] <= ord_count[s] + COUNT_W'(push) - COUNT_W'(pop);
+          // Choose among counts formed beside the request choice
+          if (push && !pop) ord_count[s] <= ord_count[s] + 1'b1;
+          else if (pop && !push) ord_count[s] <= ord_count[s] - 1'b1;
         end
       end
     end
