@@ -89,7 +89,13 @@ module fdsp_fetch
   logic [OFFSET_W-1:0] rsp_start;
   logic [HALVES-1:0] rsp_keep;
   logic [ENDS_COUNT_W-1:0] rsp_ends;
+  logic [ENDS_W-1:0] ends_base[STREAMS];
+  logic [ENDS_COUNT_W-1:0] rsp_add[STREAMS];
   logic [ENDS_W-1:0] ends_now[STREAMS];
+  logic signed [ENDS_W:0] cur_gap;
+  logic signed [ENDS_W:0] tgt_gap;
+  logic cur_short;
+  logic tgt_short;
   logic [1:0] tgt_first_need;
   logic tgt_urgent;
   logic tgt_on;
@@ -119,43 +125,39 @@ module fdsp_fetch
 
   assign tgt_sid = ~cur_sid;
 
-  // Mark the packet ends of a fetch packet by the last halfword of their slots
+  // Count the packet ends of a fetch packet from the kept halfwords on
   // Every fetch packet of legal code holds at least one end, since a packet has at most eight
-  // slots, so a requested packet counts as one until its data tells.
-  function automatic logic [HALVES-1:0] end_marks(input logic [FETCH_BITS-1:0] data);
+  // slots and a fetch packet at least eight, so a requested packet counts as one until its data
+  // tells. The counts with and without a header are formed side by side and chosen last,
+  // because the header check is the slowest part.
+  function automatic logic [ENDS_COUNT_W-1:0] packet_ends(input logic [FETCH_BITS-1:0] data,
+                                                          input logic [HALVES-1:0] keep);
     // Only the layout and p-bits of a header are read
     // verilator lint_off UNUSEDSIGNAL
     header_t hdr;
     // verilator lint_on UNUSEDSIGNAL
-    logic is_hdr;
-    logic [HALVES-1:0] marks;
+    logic [ENDS_COUNT_W-1:0] plain_count;
+    logic [ENDS_COUNT_W-1:0] header_count;
     hdr = header_t'(data[FETCH_BITS-1-:XLEN]);
-    is_hdr = hdr.sig == HEADER_SIG;
-    marks = '0;
-    // A header that marks no compact word makes every slot undefined, with its p-bit set
-    if (!(is_hdr && hdr.layout == '0)) begin
-      for (int w = 0; w < FETCH_WORDS; w++) begin
-        if (is_hdr && w < FETCH_WORDS - 1 && hdr.layout[w]) begin
-          marks[2*w]   = !hdr.pbits[2*w];
-          marks[2*w+1] = !hdr.pbits[2*w+1];
-        end else if (!is_hdr || w < FETCH_WORDS - 1) begin
-          marks[2*w+1] = !data[w*XLEN];
-        end
+    plain_count = '0;
+    header_count = '0;
+    for (int w = 0; w < FETCH_WORDS; w++) begin
+      logic plain_end;
+      logic [1:0] word_ends;
+      plain_end = !data[w*XLEN] && keep[2*w+1];
+      plain_count = plain_count + ENDS_COUNT_W'(plain_end);
+      if (w < FETCH_WORDS - 1) begin
+        word_ends = hdr.layout[w] ?
+            2'(!hdr.pbits[2*w] && keep[2*w]) + 2'(!hdr.pbits[2*w+1] && keep[2*w+1]) :
+            2'(plain_end);
+        header_count = header_count + ENDS_COUNT_W'(word_ends);
       end
     end
-    return marks;
-  endfunction
 
-  // Count marks four at a time, then add the groups
-  function automatic logic [ENDS_COUNT_W-1:0] count_marks(input logic [HALVES-1:0] marks);
-    logic [ENDS_COUNT_W-1:0] total;
-    total = '0;
-    for (int g = 0; g < HALVES / 4; g++) begin
-      logic [2:0] group;
-      group = 3'(marks[4*g]) + 3'(marks[4*g+1]) + 3'(marks[4*g+2]) + 3'(marks[4*g+3]);
-      total = total + ENDS_COUNT_W'(group);
-    end
-    return total;
+    // A header that marks no compact word makes every slot undefined, with its p-bit set
+    if (hdr.sig != HEADER_SIG) return plain_count;
+    else if (hdr.layout == '0) return '0;
+    else return header_count;
   endfunction
 
   always_ff @(posedge clk) begin
@@ -209,20 +211,25 @@ module fdsp_fetch
     // A target that starts past its fetch packet's first word may need two for its first packet
     tgt_first_need = fbuf.tgt_start ? ((fbuf.tgt_addr[4:1] != '0) ? 2'd2 : 2'd1) : tgt_first_left;
 
+    // Compare each stream's ends with its budget
+    cur_gap = $signed({5'd0, fbuf.tgt_left}) - $signed({1'b0, ends_base[cur_sid]});
+    tgt_gap = $signed((ENDS_W + 1)'(TGT_PACKETS)) - $signed({1'b0, ends_base[tgt_sid]});
+    cur_short = $signed({3'd0, rsp_add[cur_sid]}) < cur_gap;
+    tgt_short = $signed({3'd0, rsp_add[tgt_sid]}) < tgt_gap;
+
     // Such a target's first request goes ahead of a current-stream request that the count asks
     // for only because it takes each outstanding fetch packet as one end. If the current stream
     // does need it, its loop lies in one more fetch packet than it has packets.
     tgt_urgent = (tgt_on || fbuf.tgt_start) && tgt_first_need == 2'd2 &&
-        ENDS_W'(fbuf.tgt_left) < ends_now[cur_sid] + ENDS_W'(tgt_first_need);
+        $signed({3'd0, rsp_add[cur_sid]}) > cur_gap - 2;
 
     cur_want = strm_active[cur_sid] && cur_room && !tgt_urgent &&
-        (!tgt_on || (!tgt_due && ends_now[cur_sid] < ENDS_W'(fbuf.tgt_left)));
-    tgt_want = tgt_on && tgt_room && (ends_now[tgt_sid] < ENDS_W'(TGT_PACKETS) || tgt_due);
+        (!tgt_on || (!tgt_due && cur_short));
+    tgt_want = tgt_on && tgt_room && (tgt_short || tgt_due);
 
     // Apply this cycle's commands
     if (fbuf.tgt_start) begin
-      cur_want = strm_active[cur_sid] && cur_room && !tgt_due && !tgt_urgent &&
-          ends_now[cur_sid] < ENDS_W'(fbuf.tgt_left);
+      cur_want = strm_active[cur_sid] && cur_room && !tgt_due && !tgt_urgent && cur_short;
       tgt_want = 1'b1;
     end else if (fbuf.tgt_stop) begin
       cur_want = strm_active[cur_sid] && cur_room;
@@ -367,17 +374,19 @@ module fdsp_fetch
     end
   end
 
-  assign rsp_ends = count_marks(end_marks(pf_rsp_data) & rsp_keep);
+  assign rsp_ends = packet_ends(pf_rsp_data, rsp_keep);
 
   // Take last cycle's request and the arriving fetch packet's ends into this cycle's choice
+  // The choice compares the arriving ends with gaps formed from flops, so the response passes
+  // no adder on its way to the request.
   always_comb begin
     for (int s = 0; s < STREAMS; s++) begin
-      logic [ENDS_W-1:0] base;
       logic rsp_here;
       rsp_here = rsp_counted && ent_sid[rsp_idx] == 1'(s);
-      base = strm_ends[s] + ENDS_W'(counted_q && counted_sid_q == 1'(s)) -
+      ends_base[s] = strm_ends[s] + ENDS_W'(counted_q && counted_sid_q == 1'(s)) -
           ENDS_W'(rsp_here && !ent_first[rsp_idx]);
-      ends_now[s] = rsp_here ? base + ENDS_W'(rsp_ends) : base;
+      rsp_add[s] = rsp_here ? rsp_ends : '0;
+      ends_now[s] = ends_base[s] + ENDS_W'(rsp_add[s]);
     end
   end
 
