@@ -750,6 +750,16 @@ Loops shorter than six packets have several targets outstanding. The fetch
 unit prefetches one branch target at a time, so such loops stall but run
 correctly.
 
+A loop of N packets, N six or more, whose branch to its first packet issues in
+its sixth packet from the end and which has no multi-cycle NOP, takes max(N, F)
+clock cycles an iteration, issue and stall cycles together, where F is the
+number of fetch packets from the one that holds the target address to the one
+that holds the loop's last slot. This holds with program memory
+that accepts every request and returns each response in the cycle after the
+request, and a data memory that causes no stall cycle. Every iteration fetches
+its fetch packets again, one request a cycle, so no loop takes fewer than F
+cycles.
+
 .D instructions
 ---------------
 
