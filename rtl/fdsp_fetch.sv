@@ -155,9 +155,7 @@ module fdsp_fetch
     end
 
     // A header that marks no compact word makes every slot undefined, with its p-bit set
-    if (hdr.sig != HEADER_SIG) return plain_count;
-    else if (hdr.layout == '0) return '0;
-    else return header_count;
+    return (hdr.sig != HEADER_SIG) ? plain_count : (hdr.layout == '0) ? '0 : header_count;
   endfunction
 
   always_ff @(posedge clk) begin
