@@ -23,6 +23,7 @@ module fdsp_fetch
   localparam int unsigned STREAMS = 2;
   localparam int unsigned RESERVED = 2;
   localparam int unsigned TGT_PACKETS = 5;
+  localparam int unsigned AHEAD_PACKETS = 12;
   localparam int unsigned ENDS_W = 7;
   localparam int unsigned OFFSET_W = 4;
   localparam int unsigned HALVES = 2 * FETCH_WORDS;
@@ -94,7 +95,10 @@ module fdsp_fetch
   logic [ENDS_W-1:0] ends_now[STREAMS];
   logic signed [ENDS_W:0] cur_gap;
   logic signed [ENDS_W:0] tgt_gap;
+  logic signed [ENDS_W:0] ahead_gap;
   logic cur_short;
+  logic ahead_short;
+  logic starved_again_q;
   logic tgt_short;
   logic [1:0] tgt_first_need;
   logic tgt_urgent;
@@ -212,8 +216,10 @@ module fdsp_fetch
     // Compare each stream's ends with its budget
     cur_gap = $signed({5'd0, fbuf.tgt_left}) - $signed({1'b0, ends_base[cur_sid]});
     tgt_gap = $signed((ENDS_W + 1)'(TGT_PACKETS)) - $signed({1'b0, ends_base[tgt_sid]});
+    ahead_gap = $signed((ENDS_W + 1)'(AHEAD_PACKETS)) - $signed({1'b0, ends_base[cur_sid]});
     cur_short = $signed({3'd0, rsp_add[cur_sid]}) < cur_gap;
     tgt_short = $signed({3'd0, rsp_add[tgt_sid]}) < tgt_gap;
+    ahead_short = $signed({3'd0, rsp_add[cur_sid]}) < ahead_gap;
 
     // Such a target's first request goes ahead of a current-stream request that the count asks
     // for only because it takes each outstanding fetch packet as one end. If the current stream
@@ -221,8 +227,10 @@ module fdsp_fetch
     tgt_urgent = (tgt_on || fbuf.tgt_start) && tgt_first_need == 2'd2 &&
         $signed({3'd0, rsp_add[cur_sid]}) > cur_gap - 2;
 
+    // Without a target the current stream runs ahead by a bounded count, which leaves entries
+    // for a target that a long loop's branch brings while the buffer holds code past its end
     cur_want = strm_active[cur_sid] && cur_room && !tgt_urgent &&
-        (!tgt_on || (!tgt_due && cur_short));
+        (tgt_on ? !tgt_due && cur_short : ahead_short);
     tgt_want = tgt_on && tgt_room && (tgt_short || tgt_due);
 
     // Apply this cycle's commands
@@ -230,12 +238,13 @@ module fdsp_fetch
       cur_want = strm_active[cur_sid] && cur_room && !tgt_due && !tgt_urgent && cur_short;
       tgt_want = 1'b1;
     end else if (fbuf.tgt_stop) begin
-      cur_want = strm_active[cur_sid] && cur_room;
+      cur_want = strm_active[cur_sid] && cur_room && ahead_short;
       tgt_want = 1'b0;
     end
-    // An illegal packet of nine chained slots leaves the count short of its end
-    if (fbuf.cur_starved && ord_count[cur_sid] == '0 && strm_ends[cur_sid] == '0 && cur_room &&
-        !(tgt_on && tgt_due)) begin
+    // An illegal packet of nine chained slots leaves the count short of its end. Starving twice
+    // with nothing requested also fetches, so that a wrong count can cost cycles but never hang.
+    if (fbuf.cur_starved && ord_count[cur_sid] == '0 && cur_room && !(tgt_on && tgt_due) &&
+        (strm_ends[cur_sid] == '0 || starved_again_q)) begin
       cur_want = 1'b1;
     end
     if (fbuf.redirect) begin
@@ -391,8 +400,10 @@ module fdsp_fetch
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       counted_q <= 1'b0;
+      starved_again_q <= 1'b0;
     end else begin
       counted_q <= alloc && !alloc_first && !drop_sid[alloc_sid];
+      starved_again_q <= fbuf.cur_starved && !fbuf.redirect && !fbuf.switch_tgt;
     end
   end
 

@@ -5,6 +5,7 @@ module fdsp_fetch_checker #(
     parameter int unsigned COUNT_W = 4,
     parameter int unsigned RESERVED = 2,
     parameter int unsigned TGT_PACKETS = 4,
+    parameter int unsigned AHEAD_PACKETS = 12,
     parameter int unsigned ENDS_W = 7
 ) (
     input logic clk,
@@ -106,6 +107,11 @@ module fdsp_fetch_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
     alloc && !alloc_to_tgt && tgt_on && !tgt_stop && !redirect && !cur_starved |-> cur_ends < ENDS_W'(tgt_left));
 
+  a_current_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    alloc && !alloc_to_tgt && !tgt_on && !tgt_start && !redirect && !cur_starved |->
+      32'(cur_ends) < AHEAD_PACKETS);
+
   // Eight fetch packets of fourteen slots bound the count
   a_ends_bounded :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -128,6 +134,7 @@ bind fdsp_fetch fdsp_fetch_checker #(
     .COUNT_W(COUNT_W),
     .RESERVED(RESERVED),
     .TGT_PACKETS(TGT_PACKETS),
+    .AHEAD_PACKETS(AHEAD_PACKETS),
     .ENDS_W(ENDS_W)
 ) u_checker (
     .clk(clk),
