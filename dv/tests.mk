@@ -954,7 +954,7 @@ FILES_top_random_flow_irq_zero_wait_s35 = dv/tb/fdsp_tb.f
 SEED_top_random_flow_irq_zero_wait_s35 = 35
 ARGS_top_random_flow_irq_zero_wait_s35 = +TEST=random_flow_irq +FETCH_WAIT=zero +DATA_WAIT=zero
 
-# Loop rate with zero-wait memories: loops of 6, 7, 9 and 12 packets of 1, 4, 7 and 8
+# Loop rate with zero-wait memories: loops of 6, 7, 9, 12, 16 and 24 packets of 1, 4, 7 and 8
 # instructions at eight start words, and a six-packet loop of full fetch packets
 TESTS += top_loop_rate_n6 top_loop_rate_n7 top_loop_rate_n9 top_loop_rate_n12 top_loop_rate_aligned
 TOP_top_loop_rate_n6 = fdsp_tb_top
@@ -969,6 +969,13 @@ ARGS_top_loop_rate_n9 = +TEST=loop_rate_n9 +FETCH_WAIT=zero +DATA_WAIT=zero
 TOP_top_loop_rate_n12 = fdsp_tb_top
 FILES_top_loop_rate_n12 = dv/tb/fdsp_tb.f
 ARGS_top_loop_rate_n12 = +TEST=loop_rate_n12 +FETCH_WAIT=zero +DATA_WAIT=zero
+TESTS += top_loop_rate_n16 top_loop_rate_n24
+TOP_top_loop_rate_n16 = fdsp_tb_top
+FILES_top_loop_rate_n16 = dv/tb/fdsp_tb.f
+ARGS_top_loop_rate_n16 = +TEST=loop_rate_n16 +FETCH_WAIT=zero +DATA_WAIT=zero
+TOP_top_loop_rate_n24 = fdsp_tb_top
+FILES_top_loop_rate_n24 = dv/tb/fdsp_tb.f
+ARGS_top_loop_rate_n24 = +TEST=loop_rate_n24 +FETCH_WAIT=zero +DATA_WAIT=zero
 TOP_top_loop_rate_aligned = fdsp_tb_top
 FILES_top_loop_rate_aligned = dv/tb/fdsp_tb.f
 ARGS_top_loop_rate_aligned = +TEST=loop_rate_aligned +FETCH_WAIT=zero +DATA_WAIT=zero
@@ -984,6 +991,13 @@ ARGS_alone_loop_rate_n7 = +TEST=loop_rate_n7
 TOP_alone_loop_rate_n9 = fdsp_model_alone
 FILES_alone_loop_rate_n9 = dv/tests/model_alone.f
 ARGS_alone_loop_rate_n9 = +TEST=loop_rate_n9
+TESTS += alone_loop_rate_n16 alone_loop_rate_n24
+TOP_alone_loop_rate_n16 = fdsp_model_alone
+FILES_alone_loop_rate_n16 = dv/tests/model_alone.f
+ARGS_alone_loop_rate_n16 = +TEST=loop_rate_n16
+TOP_alone_loop_rate_n24 = fdsp_model_alone
+FILES_alone_loop_rate_n24 = dv/tests/model_alone.f
+ARGS_alone_loop_rate_n24 = +TEST=loop_rate_n24
 TOP_alone_loop_rate_n12 = fdsp_model_alone
 FILES_alone_loop_rate_n12 = dv/tests/model_alone.f
 ARGS_alone_loop_rate_n12 = +TEST=loop_rate_n12

@@ -196,7 +196,8 @@ endclass
 function automatic fdsp_test create_loop_rate_test(string name, int unsigned seed);
   loop_rate_test created;
   case (name)
-    "loop_rate_n6", "loop_rate_n7", "loop_rate_n9", "loop_rate_n12":
+    "loop_rate_n6", "loop_rate_n7", "loop_rate_n9", "loop_rate_n12", "loop_rate_n16",
+        "loop_rate_n24":
     created = new(name, seed, name.substr(11, name.len() - 1).atoi(), '{1, 4, 7, 8}, '{
                   32'h0C, 32'h10, 32'h14, 32'h18, 32'h1C, 32'h20, 32'h24, 32'h28});
     "loop_rate_aligned": created = new(name, seed, 6, '{8}, '{32'h20});
