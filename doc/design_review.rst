@@ -359,3 +359,67 @@ controller's plan.
      - minor
      - The cluster's constraints and chapter give the data requests 70%
      - ``make synth`` and ``make pnr`` of the cluster
+
+Review of the fetch request order in execute packets
+====================================================
+
+The fetch unit's two budgets were rebuilt to count execute packets instead of
+fetch packets. The new rules were reviewed in the same way, against the
+requirements, the specification and the plan of the change, with a
+cycle-level model of the plan, and the rules as built were checked again on
+that model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 53
+     - A loop of six packets of seven 32-bit instructions from 0x20020 at zero wait, the body in six fetch packets. The current stream stops once it holds as many fetch packets as the target has cycles left, so the fetch packet with the end of the last delay slot comes only through the starved path, and an iteration takes 11 cycles instead of 6. 57 of 128 such placements were slower than the rate
+     - serious
+     - Each stream counts the ends of its execute packets: the arrived fetch packets' ends from the stream's start slot, one for each outstanding request but the first, less the packets DP has taken. The current stream is requested while its count is below the target's cycles left. The specification states the rate of such loops under Branches
+     - ``loop_rate_n6``, ``_n7``, ``_n9`` and ``_n12``, ``loop_rate_compact_n6``, ``_n7`` and ``_n9``, ``loop_rate_aligned``
+   * - 54
+     - A loop of seven packets of seven instructions from word 2 of its fetch packet. The target, held to four packets, leaves a cycle without a request before the switch, and the fetch packets that the new current stream still needs then meet the next target's first request. An iteration takes 8 cycles against 7
+     - serious
+     - The target is requested until its count covers five packets
+     - ``loop_rate_n7`` and ``_n9``
+   * - 55
+     - A loop of six packets of seven instructions from word 5 or 6. An outstanding fetch packet counts as one end but holds two, so in the target's start cycle the current stream requests the fetch packet past the loop's end and the target's first request slips a cycle. An iteration takes 7 cycles against 6
+     - serious
+     - A response counts in the cycle it is on the port. The first request of a target that starts past word 0 goes ahead of a current-stream request that the count asks for by one end only; where the current stream needs that fetch packet after all, the loop lies in one more fetch packet than it has packets
+     - ``loop_rate_n6`` and ``_n7``
+   * - 56
+     - A NOP n counts as one end but covers n issue cycles, so in a loop with a NOP 2 among its delay slots the current stream requests past the loop's end and an iteration takes 8 cycles against 7
+     - minor
+     - None. The rate of the specification leaves out loops with a multi-cycle NOP, and such a loop runs correctly
+     - Not covered by a test, listed under Known issues in the README
+   * - 57
+     - A response to a request of a dropped stream, counted for the stream's next instance, makes a new target's count jump, and its target issues four cycles late
+     - minor
+     - A response to a dropped request changes no count, and a drop clears the count ahead of any update in the same cycle
+     - The count bound of the fetch checker in every cluster test, ``fe_s1`` and ``fe_s2``
+   * - 58
+     - The plan argued that an outstanding fetch packet holds at least one end because a fetch packet has at least seven slots. With seven slots an eight-slot packet could span it
+     - minor
+     - The argument rests on eight slots, which every fetch packet has: eight 32-bit words, or a header with seven words of which at least one is compact
+     - None needed, an argument only
+   * - 59
+     - A loop whose branch targets the header word of the fetch packet before its body fetches that fetch packet in every iteration too, so no order of requests meets max(N, F) when F counts only the fetch packets that hold slots
+     - minor
+     - The specification counts F from the fetch packet that holds the target address
+     - Not covered by a test, listed under Known issues in the README
+   * - 60
+     - A loop of sixteen packets of 1 to 8 slots with mixed compact words from word 5, branch in its eleventh packet. With no target pending the current stream fills its six entries with code past the loop's end, the target has only its two reserved entries when the branch comes, and an iteration takes 17 cycles against 16. 16 of 4,705 random loops of 8 to 24 packets missed the rate this way in the model of the rules as built
+     - serious
+     - Without a target the current stream is requested only while its count is below twelve packets
+     - ``loop_rate_n16`` and ``_n24``, and the random-layout loop tests
+   * - 61
+     - A count that reads high, planted in the model, hung the front end in 34 of 76 runs, because the starved path waits for a zero count
+     - minor
+     - The starved path also fires after two starved cycles with nothing requested, so a wrong count costs cycles and never hangs
+     - The count bound of the fetch checker; the planted count in the model only
