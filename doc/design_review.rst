@@ -165,7 +165,7 @@ same way, and the rows below continue the numbering of the first review.
    * - 17
      - A loop of six full fetch packets with its branch in the first, at zero wait. If the target and its next three packets are requested before the current stream, the branch's last delay-slot packet arrives three cycles late and every pass costs nine cycles
      - serious
-     - Requests go in the order DP uses them: the current stream first while it holds fewer packets ahead of DP than the oldest branch has cycles left, then the target and its next three, and no current-stream request beyond that
+     - Requests go in the order DP uses them: the current stream first while it holds fewer packets ahead of DP than the oldest branch has cycles left, then the target. Both budgets now count execute packets (row 53)
      - ``fe_full_loops`` (loops of 6, 7, 8 and 12 full packets, no stall cycle allowed), ``fe_switch_full_rate``; the fetch stall counts of ``make fir``, ``make matvec`` and ``make cfir``
    * - 18
      - A signed 17x17 tile left in carry-save form adds to its product only modulo its width, so a product built from tiles at different weights (32x32 words, 64-bit products, binary32 significands) gains 2\ :sup:`34` inside the kept bits
