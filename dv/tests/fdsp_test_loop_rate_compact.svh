@@ -1,29 +1,18 @@
 // Loop rate of compact code at zero wait
 
-// Loops of N execute packets of K slots in fetch packets with headers, run 40 times with
-// zero-wait memories. Each loop has its own 4 KB region, its first fetch packet 32 bytes into
-// it. An iteration must take from N to max(N, F) clocks, where F counts the fetch packets from
-// the one of the first slot to the one of the last slot. With +EXACT_RATE, which the runs on
-// the reference model alone set, it must take exactly N.
-class compact_loop_rate_test extends fdsp_test;
-  localparam bit [31:0] REGION_BASE = 32'h0002_0000;
-  localparam bit [31:0] REGION_BYTES = 32'h0000_1000;
+// Slot encodings and the fetch-packet writer of the loop-rate tests with headers
+class compact_loop_base extends loop_rate_base;
   localparam bit [31:0] LOOP_OFFSET = 32'h0000_0020;
-  localparam bit [31:0] LOAD_A_ADDR = 32'h0000_4000;
-  localparam bit [31:0] LOAD_B_ADDR = 32'h0000_6000;
-  localparam int LOAD_BYTES = 4096;
-  localparam int ITERATIONS = 40;
-  localparam int WARM_UP = 2;
-  localparam int SETUP_BYTES = 12;
-  localparam int DETAILED_MISSES = 6;
 
   // Body layouts. Compact pairs every two compact slots in a row, mixed makes every other
   // word a pair where it can, sparse puts one pair in each fetch packet, and alternate puts
-  // plain fetch packets between compact ones.
+  // plain fetch packets between compact ones. Random draws each fetch packet's header and
+  // each word's pair with the chances below.
   localparam int LAYOUT_COMPACT = 0;
   localparam int LAYOUT_MIXED = 1;
   localparam int LAYOUT_ALTERNATE = 2;
   localparam int LAYOUT_SPARSE = 3;
+  localparam int LAYOUT_RANDOM = 4;
 
   // Slot roles
   localparam int ROLE_COUNT = 8;
@@ -37,24 +26,6 @@ class compact_loop_rate_test extends fdsp_test;
     bit branch;
   } body_slot_t;
 
-  int length;
-  int sizes[$];
-  int layouts[$];
-  bit [31:0] offsets[$];
-  bit exact;
-
-  // One entry per loop, in region order
-  int loop_sizes[$];
-  int loop_layouts[$];
-  bit [31:0] loop_starts[$];
-  bit [31:0] loop_lasts[$];
-  string loop_maps[$];
-  bit loop_compact_branch[$];
-  bit [31:0] packet_addrs[int][$];
-  int loop_of[bit [31:0]];
-  int packet_of[bit [31:0]];
-  longint unsigned issue_clocks[int][int][$];
-
   // Fetch packet being filled
   bit [31:0] fp_addr;
   bit fp_header;
@@ -62,16 +33,12 @@ class compact_loop_rate_test extends fdsp_test;
   string fp_map;
   bit compact_branch;
 
-  function new(string test_name, int unsigned test_seed, int packets, int slots[$],
-               int body_layouts[$], bit [31:0] starts[$]);
+  // Chances of the random layout, in percent
+  int header_percent = 100;
+  int pair_percent = 100;
+
+  function new(string test_name, int unsigned test_seed);
     super.new(test_name, test_seed);
-    fetch_profile = WAIT_ZERO;
-    data_profile = WAIT_ZERO;
-    length = packets;
-    sizes = slots;
-    layouts = body_layouts;
-    offsets = starts;
-    exact = $test$plusargs("EXACT_RATE");
   endfunction
 
   function string layout_name(int layout);
@@ -79,6 +46,7 @@ class compact_loop_rate_test extends fdsp_test;
       LAYOUT_COMPACT: return "compact";
       LAYOUT_MIXED: return "mixed";
       LAYOUT_SPARSE: return "sparse";
+      LAYOUT_RANDOM: return "random";
       default: return "alternate";
     endcase
   endfunction
@@ -89,37 +57,6 @@ class compact_loop_rate_test extends fdsp_test;
     text = layout_name(layout);
     while (text.len() < 9) text = {text, " "};
     return text;
-  endfunction
-
-  // Fetch packets that hold a slot of the loop
-  function int fetch_packets(int index);
-    return int'((loop_lasts[index] >> 5) - (loop_starts[index] >> 5)) + 1;
-  endfunction
-
-  function string limit();
-    if (exact) return "N";
-    return "max(N, F)";
-  endfunction
-
-  function int bound(int index);
-    int packets;
-    if (exact) return length;
-    packets = fetch_packets(index);
-    return packets > length ? packets : length;
-  endfunction
-
-  // Units of a packet in slot order. The branch packet puts the count on .L1 and the
-  // branch on .S1, so the branch reads 39 down to 0.
-  function int role(int size, int position, bit branch_packet);
-    int order[$];
-    case (size)
-      8: order = '{U_L1, U_M1, U_S1, U_D1, U_M2, U_L2, U_S2, U_D2};
-      5: order = '{U_L1, U_S1, U_D1, U_L2, U_D2};
-      default: order = branch_packet ? '{U_L1, U_S1} : '{U_D1, U_L2};
-    endcase
-    if (branch_packet && order[position] == U_L1) return ROLE_COUNT;
-    if (branch_packet && order[position] == U_S1) return ROLE_BRANCH;
-    return order[position];
   endfunction
 
   // The compact form where there is one, and the 32-bit instruction it expands to
@@ -235,34 +172,63 @@ class compact_loop_rate_test extends fdsp_test;
     return where;
   endfunction
 
-  // One loop from start, with its body laid out as the layout asks
-  function void loop(int index, string label, int size, int layout, bit [31:0] start);
-    body_slot_t slots[$];
-    bit [31:0] slot_addr[$];
+  function bit pairs(body_slot_t slots[$], int slot);
+    return slot + 1 < slots.size() && slots[slot].compact && slots[slot+1].compact;
+  endfunction
+
+  // A header packet from slot next must get a compact word: a pair of compact slots among
+  // its first seven words, or a word left for a NOP pair behind the last slot
+  function bit header_fits(body_slot_t slots[$], int next);
+    if (slots.size() - next <= 6) return 1'b1;
+    for (int slot = next; slot < next + 7; slot++) if (pairs(slots, slot)) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // A random layout must take this pair when its header packet has no compact word yet
+  // and no later chance of one
+  function bit pair_needed(body_slot_t slots[$], int next);
+    int left;
+    if (!fp_header || prog.fp_layout != 0) return 1'b0;
+    left = 6 - fp_words;
+    if (slots.size() - next <= left) return 1'b0;
+    for (int ahead = 1; ahead <= left; ahead++) if (pairs(slots, next + ahead)) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function bit next_header(body_slot_t slots[$], int next, int layout);
+    case (layout)
+      LAYOUT_ALTERNATE: return !fp_header;
+      LAYOUT_RANDOM: return rng.chance(header_percent) && header_fits(slots, next);
+      default: return 1'b1;
+    endcase
+  endfunction
+
+  // Lay the slots out from start as the layout asks, and return the address of each. The
+  // first fetch packet has single-cycle NOP packets ahead of start.
+  function void lay_body(string label, body_slot_t slots[$], int layout, bit [31:0] start,
+                         ref bit [31:0] slot_addr[$]);
     int total;
     int next;
     int items;
+    bit header;
     bit want_pair;
-    int branch_at;
-    branch_at = length - 6;
-
-    // Slots with their p-bits
-    for (int packet = 0; packet < length; packet++) begin
-      for (int position = 0; position < size; position++) begin
-        body_slot_t slot;
-        slot = encode(role(size, position, packet == branch_at));
-        slot.p = position != size - 1;
-        slots.push_back(slot);
-      end
-    end
     total = slots.size();
 
-    // Single-cycle NOP packets up to the start
+    // First fetch packet, with a header unless a random layout draws a plain one. A start
+    // at a halfword needs a header, and a start at word 7 needs a plain packet.
+    header = 1'b1;
+    if (layout == LAYOUT_RANDOM && !start[1]) begin
+      if (start[4:2] == 3'd7) header = 1'b0;
+      else header = rng.chance(header_percent) && (start[4:2] != 0 || header_fits(slots, 0));
+    end
+    if (start[1] && slots[0].compact == 1'b0)
+      $fatal(1, "%s: loop %s starts at a halfword with a 32-bit slot", name, label);
     fp_map = "";
     compact_branch = 1'b0;
-    open_fp(1'b1);
+    open_fp(header);
     while (fp_addr + 4 * fp_words + 4 <= start) begin
-      void'(prog.fp_pair(c_nop(1), 1'b0, c_nop(1), 1'b0));
+      if (fp_header) void'(prog.fp_pair(c_nop(1), 1'b0, c_nop(1), 1'b0));
+      else prog.img.write32(fp_addr + 4 * fp_words, nop(1));
       fp_words++;
       fp_map = {fp_map, "n"};
     end
@@ -281,15 +247,16 @@ class compact_loop_rate_test extends fdsp_test;
     while (next < total) begin
       if (fp_full()) begin
         close_fp();
-        open_fp(layout == LAYOUT_ALTERNATE ? !fp_header : 1'b1);
+        open_fp(next_header(slots, next, layout));
       end
       case (layout)
         LAYOUT_MIXED: want_pair = items % 2 == 0;
         LAYOUT_SPARSE: want_pair = prog.fp_layout == 0;
+        LAYOUT_RANDOM: want_pair = rng.chance(pair_percent) || pair_needed(slots, next);
         default: want_pair = 1'b1;
       endcase
       want_pair &= fp_header;
-      if (want_pair && next + 1 < total && slots[next].compact && slots[next+1].compact) begin
+      if (want_pair && pairs(slots, next)) begin
         bit [31:0] where;
         where = put_pair(slots[next], slots[next+1], label);
         slot_addr.push_back(where);
@@ -302,177 +269,107 @@ class compact_loop_rate_test extends fdsp_test;
       items++;
     end
     close_fp();
+    if (slot_addr[0] != start) $fatal(1, "%s: loop %s laid at %h, not %h", name, label, slot_addr[0], start);
+  endfunction
+endclass
 
-    loop_lasts.push_back(slot_addr[total-1]);
-    loop_maps.push_back(fp_map);
-    loop_compact_branch.push_back(compact_branch);
+// Loops of N execute packets of K slots in fetch packets with headers. Each loop's first fetch
+// packet is 32 bytes into its region.
+class compact_loop_rate_test extends compact_loop_base;
+  int length;
+  int sizes[$];
+  int layouts[$];
+  bit [31:0] offsets[$];
+
+  // One entry per loop, in region order
+  int loop_sizes[$];
+  int loop_layouts[$];
+  bit loop_compact_branch[$];
+
+  function new(string test_name, int unsigned test_seed, int packets, int slots[$],
+               int body_layouts[$], bit [31:0] starts[$]);
+    super.new(test_name, test_seed);
+    length = packets;
+    sizes = slots;
+    layouts = body_layouts;
+    offsets = starts;
+  endfunction
+
+  virtual function string columns_heading();
+    return "  K  layout     branch";
+  endfunction
+
+  virtual function string columns(int index);
+    return $sformatf("%3d  %s  %s", loop_sizes[index], layout_column(loop_layouts[index]),
+                     loop_compact_branch[index] ? "16-bit" : "32-bit");
+  endfunction
+
+  // Units of a packet in slot order. The branch packet puts the count on .L1 and the
+  // branch on .S1, so the branch reads 39 down to 0.
+  function int role(int size, int position, bit branch_packet);
+    int order[$];
+    case (size)
+      8: order = '{U_L1, U_M1, U_S1, U_D1, U_M2, U_L2, U_S2, U_D2};
+      5: order = '{U_L1, U_S1, U_D1, U_L2, U_D2};
+      default: order = branch_packet ? '{U_L1, U_S1} : '{U_D1, U_L2};
+    endcase
+    if (branch_packet && order[position] == U_L1) return ROLE_COUNT;
+    if (branch_packet && order[position] == U_S1) return ROLE_BRANCH;
+    return order[position];
+  endfunction
+
+  // One loop from start, with its body laid out as the layout asks
+  function void loop(string label, int size, int layout, bit [31:0] start);
+    body_slot_t slots[$];
+    bit [31:0] slot_addr[$];
+    bit [31:0] packets[$];
+    int branch_at;
+    branch_at = length - 6;
+
+    // Slots with their p-bits
     for (int packet = 0; packet < length; packet++) begin
-      packet_addrs[index].push_back(slot_addr[packet*size]);
-      loop_of[slot_addr[packet*size]] = index;
-      packet_of[slot_addr[packet*size]] = packet;
+      for (int position = 0; position < size; position++) begin
+        body_slot_t slot;
+        slot = encode(role(size, position, packet == branch_at));
+        slot.p = position != size - 1;
+        slots.push_back(slot);
+      end
     end
-    if (slot_addr[0] != start) $fatal(1, "%s: loop %0d laid at %h, not %h", name, index, slot_addr[0], start);
+
+    lay_body(label, slots, layout, start, slot_addr);
+    for (int packet = 0; packet < length; packet++) packets.push_back(slot_addr[packet*size]);
+    void'(add_loop(packets, slot_addr[slots.size()-1],
+                   $sformatf("%0d slots a packet, %s", size, layout_name(layout)), fp_map));
+    loop_compact_branch.push_back(compact_branch);
   endfunction
 
   virtual function void build();
     int count;
     count = sizes.size() * layouts.size() * offsets.size();
-    for (int offset = 0; offset < LOAD_BYTES; offset += 4) begin
-      data.write32(LOAD_A_ADDR + offset, rng.next());
-      data.write32(LOAD_B_ADDR + offset, rng.next());
-    end
-    prologue();
-
-    // Multiplier operands on both sides
-    for (int reg_num = 14; reg_num < 16; reg_num++)
-      constant_pair(reg_num, rng.next(), reg_num, rng.next());
-    for (int reg_num = 20; reg_num < 24; reg_num++)
-      constant_pair(reg_num, rng.next(), reg_num, rng.next());
-    prog.add_b(U_S1, "compact_setup_0");
-    void'(prog.endp());
-    void'(prog.pkt(nop(5)));
+    begin_program("compact_setup_0");
 
     foreach (sizes[size_index]) begin
       foreach (layouts[layout_index]) begin
         foreach (offsets[offset_index]) begin
           int index;
-          bit [31:0] region;
           bit [31:0] start;
-          index  = loop_sizes.size();
-          region = REGION_BASE + REGION_BYTES * index;
-          start  = region + LOOP_OFFSET + offsets[offset_index];
+          index = loop_sizes.size();
+          start = region(index) + LOOP_OFFSET + offsets[offset_index];
           loop_sizes.push_back(sizes[size_index]);
           loop_layouts.push_back(layouts[layout_index]);
-          loop_starts.push_back(start);
 
           // Count and load bases just ahead of the loop's first fetch packet
-          prog.org(region);
-          while (prog.here() < region + LOOP_OFFSET - SETUP_BYTES) void'(prog.pkt(nop(1)));
-          prog.label($sformatf("compact_setup_%0d", index));
-          void'(prog.pkt(mvk(U_S1, ITERATIONS - 1, 1), mvk(U_S2, int'(LOAD_B_ADDR), 4)));
-          void'(prog.pkt(mvk(U_S1, int'(LOAD_A_ADDR), 4)));
-          loop(index, $sformatf("compact_loop_%0d", index), sizes[size_index],
-               layouts[layout_index], start);
+          setup($sformatf("compact_setup_%0d", index), index, region(index) + LOOP_OFFSET);
+          loop($sformatf("compact_loop_%0d", index), sizes[size_index], layouts[layout_index], start);
 
           // On to the next region
-          if (index < count - 1) begin
-            prog.add_b(U_S1, $sformatf("compact_setup_%0d", index + 1));
-            void'(prog.endp());
-            void'(prog.pkt(nop(5)));
-          end
+          if (index < count - 1) branch_to($sformatf("compact_setup_%0d", index + 1));
         end
       end
     end
     $display("[%s] %0d loops of %0d packets, %0d iterations each, from %h, held to %s cycles", name,
              count, length, ITERATIONS, loop_starts[0], limit());
     epilogue();
-  endfunction
-
-  virtual function void issued(bit [31:0] addr, longint unsigned clock);
-    int index;
-    if (!loop_of.exists(addr)) return;
-    index = loop_of[addr];
-    issue_clocks[index][packet_of[addr]].push_back(clock);
-    if (packet_of[addr] == 0 && issue_clocks[index][0].size() == 1)
-      $display("[%s] loop %0d (%0d packets of %0d, %s) at %h entered at clock %0d", name, index,
-               length, loop_sizes[index], layout_name(loop_layouts[index]), addr, clock);
-  endfunction
-
-  // Issue clocks of every packet in one iteration, from the iteration's first packet
-  function string iteration_trace(int index, int iteration);
-    string text;
-    longint unsigned first;
-    first = issue_clocks[index][0][iteration];
-    text = "";
-    for (int packet = 0; packet < length; packet++) begin
-      if (issue_clocks[index][packet].size() <= iteration) text = {text, " ?"};
-      else text = {text, $sformatf(" %0d", issue_clocks[index][packet][iteration] - first)};
-    end
-    return {text, $sformatf(", next %0d", issue_clocks[index][0][iteration+1] - first)};
-  endfunction
-
-  function string packet_list(int index);
-    string text;
-    text = "";
-    for (int packet = 0; packet < length; packet++)
-      text = {text, $sformatf(" %h", packet_addrs[index][packet])};
-    return text;
-  endfunction
-
-  // Worst iteration after the warm-up against N and max(N, F)
-  virtual function int measure(longint unsigned cycles[$], longint unsigned stalls[$]);
-    int errors = 0;
-    int misses[$];
-    int worsts[int];
-    string limit_text;
-    limit_text = limit();
-    $display("[%s] loop rate:    N   K  layout     branch  start      F  expected  fastest  worst", name);
-    foreach (loop_starts[index]) begin
-      int worst, worst_at, fastest, took;
-      int seen;
-      string verdict;
-      string branch;
-      seen = issue_clocks.exists(index) && issue_clocks[index].exists(0) ?
-          issue_clocks[index][0].size() : 0;
-      if (seen != ITERATIONS) begin
-        $error("%s: loop at %h issued its first packet %0d times, %0d expected", name,
-               loop_starts[index], seen, ITERATIONS);
-        errors++;
-        continue;
-      end
-      worst = 0;
-      worst_at = WARM_UP;
-      fastest = 0;
-      for (int iteration = WARM_UP; iteration < ITERATIONS - 1; iteration++) begin
-        took = int'(issue_clocks[index][0][iteration+1] - issue_clocks[index][0][iteration]);
-        if (took > worst) begin
-          worst = took;
-          worst_at = iteration;
-        end
-        if (iteration == WARM_UP || took < fastest) fastest = took;
-      end
-      worsts[index] = worst;
-      verdict = "";
-      if (fastest < length) verdict = "  fast";
-      if (worst > bound(index)) verdict = "  slow";
-      branch = loop_compact_branch[index] ? "16-bit" : "32-bit";
-      $display("[%s] loop rate: %4d %3d  %s  %s  %h %3d %9d %8d %6d%s", name, length,
-               loop_sizes[index], layout_column(loop_layouts[index]), branch, loop_starts[index],
-               fetch_packets(index), bound(index), fastest, worst, verdict);
-      if (fastest < length) begin
-        $error("%s: loop at %h took %0d cycles in an iteration, fewer than its %0d packets", name,
-               loop_starts[index], fastest, length);
-        errors++;
-      end
-      if (worst > bound(index)) begin
-        misses.push_back(index);
-
-        // Show the first few in full, so that they can be rebuilt by hand
-        if (misses.size() <= DETAILED_MISSES) begin
-          $display("[%s] slow loop %0d, %0d packets of %0d, %s, from %h: up to %0d cycles an iteration, %s %0d with F %0d",
-                   name, index, length, loop_sizes[index], layout_name(loop_layouts[index]),
-                   loop_starts[index], worst, limit_text, bound(index), fetch_packets(index));
-          $display("[%s]   fetch packets from %h: %s", name, {loop_starts[index][31:5], 5'd0},
-                   loop_maps[index]);
-          $display("[%s]   packets at%s", name, packet_list(index));
-          $display("[%s]   iteration %0d issued its packets at%s", name, worst_at,
-                   iteration_trace(index, worst_at));
-        end
-      end
-    end
-
-    // List the slow loops before the error, because Verilator stops at the first one
-    foreach (misses[position])
-      $display("[%s] slow loop, %0d packets of %0d, %s, at %h: up to %0d cycles an iteration, %s %0d with F %0d",
-               name, length, loop_sizes[misses[position]], layout_name(loop_layouts[misses[position]]),
-               loop_starts[misses[position]], worsts[misses[position]], limit_text,
-               bound(misses[position]), fetch_packets(misses[position]));
-    $display("[%s] %0d of %0d loops slower than %s", name, misses.size(), loop_starts.size(), limit_text);
-    if (misses.size() > 0) begin
-      $error("%s: %0d of %0d loops slower than %s", name, misses.size(), loop_starts.size(), limit_text);
-      errors += misses.size();
-    end
-    return errors;
   endfunction
 endclass
 

@@ -268,6 +268,7 @@ package fdsp_tests_pkg;
   `include "fdsp_test_accept.svh"
   `include "fdsp_test_encodings.svh"
   `include "fdsp_test_release.svh"
+  `include "fdsp_test_loop_rate_base.svh"
   `include "fdsp_test_loop_rate.svh"
   `include "fdsp_test_loop_rate_compact.svh"
 
