@@ -1028,3 +1028,54 @@ ARGS_alone_loop_rate_compact_n7 = +TEST=loop_rate_compact_n7 +EXACT_RATE
 TOP_alone_loop_rate_compact_n9 = fdsp_model_alone
 FILES_alone_loop_rate_compact_n9 = dv/tests/model_alone.f
 ARGS_alone_loop_rate_compact_n9 = +TEST=loop_rate_compact_n9 +EXACT_RATE
+
+# Loop rate with zero-wait memories in random layouts: 24 loops a seed of 6 to 24 packets of 1 to 8
+# slots, from random start words and halfwords, in plain and header fetch packets with 32-bit words
+# and compact pairs
+TESTS += top_loop_rate_random_s1 top_loop_rate_random_s2 top_loop_rate_random_s3 top_loop_rate_random_s4
+TOP_top_loop_rate_random_s1 = fdsp_tb_top
+FILES_top_loop_rate_random_s1 = dv/tb/fdsp_tb.f
+SEED_top_loop_rate_random_s1 = 1
+ARGS_top_loop_rate_random_s1 = +TEST=loop_rate_random +FETCH_WAIT=zero +DATA_WAIT=zero
+TOP_top_loop_rate_random_s2 = fdsp_tb_top
+FILES_top_loop_rate_random_s2 = dv/tb/fdsp_tb.f
+SEED_top_loop_rate_random_s2 = 2
+ARGS_top_loop_rate_random_s2 = +TEST=loop_rate_random +FETCH_WAIT=zero +DATA_WAIT=zero
+TOP_top_loop_rate_random_s3 = fdsp_tb_top
+FILES_top_loop_rate_random_s3 = dv/tb/fdsp_tb.f
+SEED_top_loop_rate_random_s3 = 3
+ARGS_top_loop_rate_random_s3 = +TEST=loop_rate_random +FETCH_WAIT=zero +DATA_WAIT=zero
+TOP_top_loop_rate_random_s4 = fdsp_tb_top
+FILES_top_loop_rate_random_s4 = dv/tb/fdsp_tb.f
+SEED_top_loop_rate_random_s4 = 4
+ARGS_top_loop_rate_random_s4 = +TEST=loop_rate_random +FETCH_WAIT=zero +DATA_WAIT=zero
+
+# A 16-packet loop of packets of 8 8 5 8 4 4 6 5 3 7 1 1 1 7 1 6 slots from word 5, in each of the
+# four fixed layouts
+TESTS += top_loop_rate_directed_n16
+TOP_top_loop_rate_directed_n16 = fdsp_tb_top
+FILES_top_loop_rate_directed_n16 = dv/tb/fdsp_tb.f
+ARGS_top_loop_rate_directed_n16 = +TEST=loop_rate_directed_n16 +FETCH_WAIT=zero +DATA_WAIT=zero
+
+# The same programs on the reference model alone, held to exactly N cycles an iteration
+TESTS += alone_loop_rate_random_s1 alone_loop_rate_random_s2 alone_loop_rate_random_s3
+TESTS += alone_loop_rate_random_s4 alone_loop_rate_directed_n16
+TOP_alone_loop_rate_random_s1 = fdsp_model_alone
+FILES_alone_loop_rate_random_s1 = dv/tests/model_alone.f
+SEED_alone_loop_rate_random_s1 = 1
+ARGS_alone_loop_rate_random_s1 = +TEST=loop_rate_random +EXACT_RATE
+TOP_alone_loop_rate_random_s2 = fdsp_model_alone
+FILES_alone_loop_rate_random_s2 = dv/tests/model_alone.f
+SEED_alone_loop_rate_random_s2 = 2
+ARGS_alone_loop_rate_random_s2 = +TEST=loop_rate_random +EXACT_RATE
+TOP_alone_loop_rate_random_s3 = fdsp_model_alone
+FILES_alone_loop_rate_random_s3 = dv/tests/model_alone.f
+SEED_alone_loop_rate_random_s3 = 3
+ARGS_alone_loop_rate_random_s3 = +TEST=loop_rate_random +EXACT_RATE
+TOP_alone_loop_rate_random_s4 = fdsp_model_alone
+FILES_alone_loop_rate_random_s4 = dv/tests/model_alone.f
+SEED_alone_loop_rate_random_s4 = 4
+ARGS_alone_loop_rate_random_s4 = +TEST=loop_rate_random +EXACT_RATE
+TOP_alone_loop_rate_directed_n16 = fdsp_model_alone
+FILES_alone_loop_rate_directed_n16 = dv/tests/model_alone.f
+ARGS_alone_loop_rate_directed_n16 = +TEST=loop_rate_directed_n16 +EXACT_RATE

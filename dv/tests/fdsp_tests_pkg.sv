@@ -271,6 +271,7 @@ package fdsp_tests_pkg;
   `include "fdsp_test_loop_rate_base.svh"
   `include "fdsp_test_loop_rate.svh"
   `include "fdsp_test_loop_rate_compact.svh"
+  `include "fdsp_test_loop_rate_random.svh"
 
   // Select an interrupt test by name
   function automatic fdsp_test create_irq_test(string name, int unsigned seed);
@@ -500,6 +501,7 @@ package fdsp_tests_pkg;
     if (test == null) test = create_release_test(name, seed);
     if (test == null) test = create_loop_rate_test(name, seed);
     if (test == null) test = create_compact_loop_rate_test(name, seed);
+    if (test == null) test = create_random_loop_rate_test(name, seed);
     return test;
   endfunction
 
