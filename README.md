@@ -615,14 +615,22 @@ its reason.
   branch without split accesses. That such a loop never stalls rests on the request order of the
   fetch unit, as the loop checks of `fe_full_loops` do. The specification states only that loops
   shorter than six packets stall.
-- Loops of N >= 6 packets with zero-wait memories should take max(N, F) cycles an iteration,
-  where F is the number of fetch packets that hold the loop. In 55 of the 128 loops of
-  `top_loop_rate_n6`, `_n7`, `_n9` and `_n12` they take longer (`make test`, listed in
-  `dv/known_failures.txt`). Loops of eight instructions a packet that start off a fetch-packet
-  boundary take N+6 cycles against N+1, loops of seven take one or five cycles more than allowed,
-  and six-packet loops of four that start at word 5, 6 or 7 take 7 cycles against 6. Loops of one
-  instruction a packet, and loops of full fetch packets from a boundary (`top_loop_rate_aligned`),
-  meet the rate. The nine loop-rate tests came after the run whose test counts are given under
+- Loops of N >= 6 packets with zero-wait memories must take max(N, F) cycles an iteration,
+  where F is the number of fetch packets from the one that holds the target to the one that
+  holds the last slot. Every loop-rate test passes against this rate in both simulators, in the
+  runs of `make test`. These are the 32-bit loops of `top_loop_rate_n6` to `_n24` and
+  `top_loop_rate_aligned`, the compact layouts of `top_loop_rate_compact_n6` to `_n9`, the 96
+  random layouts of `top_loop_rate_random_s1` to `_s4` and the 16-packet loop of
+  `top_loop_rate_directed_n16` in four layouts. Seeds 5 to 64 of the random layouts (1,440
+  loops) passed in Verilator as well
+  (`make stress STRESS_TEST=loop_rate_random STRESS_ARGS="+FETCH_WAIT=zero +DATA_WAIT=zero"`).
+  In only 4 of the 96 listed random loops is F above N, and in 10 it equals N, so the sweep
+  mostly checks loops whose fetch has cycles to spare.
+- The loop of `top_loop_rate_directed_n16` was flagged by a model of the fetch order, but only
+  its packet sizes, start word, branch packet and F of 8 were given. Its units and words are
+  chosen by the test. The layout with F of 8 has a pair wherever two compact slots meet, and the
+  layout with a pair in every other word has F of 9, so the test may not rebuild the flagged
+  layout word for word. The loop-rate tests came after the run whose test counts are given under
   Measured results.
 - The 21 front-end and dispatch mutants were run against each of the eight passing fixed seeds of
   `random_flow`, `random_layouts` with free branches and `random_flow_irq`, outside
