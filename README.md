@@ -611,12 +611,18 @@ its reason.
 - The stall check of the measured loops applies only with zero-wait memories, to loops of one
   branch without split accesses. That such a loop never stalls rests on the request order of the
   fetch unit, as the loop checks of `fe_full_loops` and the loop-rate tests do.
-- The loop rate of the specification is checked only on the placements of the loop-rate tests,
-  each a loop of one branch with aligned accesses and no multi-cycle NOP. Those tests leave out
-  branch targets at the header word or inside a 32-bit word and headers that select the high
-  register bank. A model of the request order, outside the repository, met the rate on these
-  placements and on 4,810 random loops of 6 to 12 packets, but a target at the header word was
-  not run against the rule's count of F, which includes that fetch packet.
+- The loop rate of the specification is checked only on the loops of the loop-rate tests, each a
+  loop of one branch with aligned accesses and no multi-cycle NOP. Those tests leave out branch
+  targets at the header word or inside a 32-bit word and headers that select the high register
+  bank. In only 4 of the 96 random layouts of `loop_rate_random_s1` to `_s4` is F above N, and in
+  10 it equals N, so that sweep mostly checks loops whose fetch has cycles to spare. Seeds 5 to 64
+  of the random layouts (1,440 loops) passed in Verilator as well (`make stress
+  STRESS_TEST=loop_rate_random STRESS_ARGS="+FETCH_WAIT=zero +DATA_WAIT=zero"`), outside
+  `make test`.
+- `loop_rate_directed_n16` rebuilds a loop that a model of the request order, outside the
+  repository, flagged before the current stream's run-ahead was bounded. Only its packet sizes,
+  start word, branch packet and F of 8 were taken from the model, so the test runs those sizes in
+  four layouts of its own and may not rebuild the flagged layout word for word.
 - A loop with a NOP n among its delay slots can take a cycle more an iteration than its issue
   cycles at zero wait, because the fetch unit counts the NOP's packet once while the target's
   cycles left count n. The specification's rate leaves such loops out, and they run correctly.
