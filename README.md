@@ -157,12 +157,15 @@ places edges on one to three of the maskable lines at 10% of the steps (`+EDGE_P
 16 cycles after the first packet of the step issues.
 
 The loop-rate tests hold loops of six or more packets to the rate that the specification gives
-under Branches, with zero-wait memories. `loop_rate_n6`, `_n7`, `_n9` and `_n12` run loops of
-that many packets of 1, 4, 7 and 8 32-bit instructions from each word of 0x2000C to 0x20028 of a
-4 KB region, and `loop_rate_compact_n6`, `_n7` and `_n9` run packets of 2, 5 and 8 slots in four
-layouts of compact and 32-bit words from six starts, three of them high halves. Each loop runs 40
-iterations, and the test fails when an iteration after the second takes more than max(N, F)
-cycles or fewer than N. The `alone_loop_rate` twins run the same programs on the reference model.
+under Branches, with zero-wait memories. `loop_rate_n6`, `_n7`, `_n9`, `_n12`, `_n16` and `_n24`
+run loops of that many packets of 1, 4, 7 and 8 32-bit instructions from each word of 0x2000C to
+0x20028 of a 4 KB region, and `loop_rate_compact_n6`, `_n7` and `_n9` run packets of 2, 5 and 8
+slots in four layouts of compact and 32-bit words from six starts, three of them high halves.
+`loop_rate_random_s1` to `_s4` draw 24 loops each of 6 to 24 packets of 1 to 8 slots, with header
+and plain fetch packets mixed, and `loop_rate_directed_n16` runs one 16-packet loop of uneven
+packets in four layouts. Each loop runs 40 iterations, and the test fails when an iteration after
+the second takes more than max(N, F) cycles or fewer than N. The `alone_loop_rate` twins run the
+same programs on the reference model, where each iteration must take N cycles.
 
 The RTL is in `rtl/` (`rtl/fdsp_cluster.f` is the shipped file list and `rtl/fdsp_checkers.f`
 adds the bound checker modules). The testbench is in `dv/`: memory models, the instruction-set
