@@ -984,23 +984,23 @@ ARGS_top_loop_rate_aligned = +TEST=loop_rate_aligned +FETCH_WAIT=zero +DATA_WAIT
 TESTS += alone_loop_rate_n6 alone_loop_rate_n7 alone_loop_rate_n9 alone_loop_rate_n12
 TOP_alone_loop_rate_n6 = fdsp_model_alone
 FILES_alone_loop_rate_n6 = dv/tests/model_alone.f
-ARGS_alone_loop_rate_n6 = +TEST=loop_rate_n6
+ARGS_alone_loop_rate_n6 = +TEST=loop_rate_n6 +EXACT_RATE
 TOP_alone_loop_rate_n7 = fdsp_model_alone
 FILES_alone_loop_rate_n7 = dv/tests/model_alone.f
-ARGS_alone_loop_rate_n7 = +TEST=loop_rate_n7
+ARGS_alone_loop_rate_n7 = +TEST=loop_rate_n7 +EXACT_RATE
 TOP_alone_loop_rate_n9 = fdsp_model_alone
 FILES_alone_loop_rate_n9 = dv/tests/model_alone.f
-ARGS_alone_loop_rate_n9 = +TEST=loop_rate_n9
+ARGS_alone_loop_rate_n9 = +TEST=loop_rate_n9 +EXACT_RATE
 TESTS += alone_loop_rate_n16 alone_loop_rate_n24
 TOP_alone_loop_rate_n16 = fdsp_model_alone
 FILES_alone_loop_rate_n16 = dv/tests/model_alone.f
-ARGS_alone_loop_rate_n16 = +TEST=loop_rate_n16
+ARGS_alone_loop_rate_n16 = +TEST=loop_rate_n16 +EXACT_RATE
 TOP_alone_loop_rate_n24 = fdsp_model_alone
 FILES_alone_loop_rate_n24 = dv/tests/model_alone.f
-ARGS_alone_loop_rate_n24 = +TEST=loop_rate_n24
+ARGS_alone_loop_rate_n24 = +TEST=loop_rate_n24 +EXACT_RATE
 TOP_alone_loop_rate_n12 = fdsp_model_alone
 FILES_alone_loop_rate_n12 = dv/tests/model_alone.f
-ARGS_alone_loop_rate_n12 = +TEST=loop_rate_n12
+ARGS_alone_loop_rate_n12 = +TEST=loop_rate_n12 +EXACT_RATE
 
 # Loop rate with zero-wait memories in fetch packets with headers: loops of 6, 7 and 9 packets of
 # 2, 5 and 8 slots at six start words and halfwords, laid out as compact pairs wherever they fit,
