@@ -23,7 +23,7 @@ module fdsp_fetch
   localparam int unsigned STREAMS = 2;
   localparam int unsigned RESERVED = 2;
   localparam int unsigned TGT_PACKETS = 5;
-  localparam int unsigned AHEAD_PACKETS = 12;
+  localparam int unsigned AHEAD_PACKETS = 16;
   localparam int unsigned ENDS_W = 7;
   localparam int unsigned OFFSET_W = 4;
   localparam int unsigned HALVES = 2 * FETCH_WORDS;
@@ -59,6 +59,9 @@ module fdsp_fetch
   // Last cycle's request, counted one cycle late to keep the choice off the count
   logic counted_q;
   logic counted_sid_q;
+
+  // DP starved for the current stream in each of the last two cycles
+  logic starved_again_q;
 
   // Per-stream order of entries, oldest first
   logic [IDX_W-1:0] ord_idx[STREAMS][ENTRIES];
@@ -98,7 +101,6 @@ module fdsp_fetch
   logic signed [ENDS_W:0] ahead_gap;
   logic cur_short;
   logic ahead_short;
-  logic starved_again_q;
   logic tgt_short;
   logic [1:0] tgt_first_need;
   logic tgt_urgent;
@@ -374,6 +376,7 @@ module fdsp_fetch
   // slot, and as nothing until it arrives.
   assign rsp_counted = rsp_fire && ent_state[rsp_idx] == ENT_PEND;
   assign rsp_start = ent_first[rsp_idx] ? strm_start[ent_sid[rsp_idx]] : '0;
+
   // Keep the ends from the start slot on, with a mask that comes from flops alone
   always_comb begin
     for (int h = 0; h < HALVES; h++) begin

@@ -5,7 +5,7 @@ module fdsp_fetch_checker #(
     parameter int unsigned COUNT_W = 4,
     parameter int unsigned RESERVED = 2,
     parameter int unsigned TGT_PACKETS = 4,
-    parameter int unsigned AHEAD_PACKETS = 12,
+    parameter int unsigned AHEAD_PACKETS = 16,
     parameter int unsigned ENDS_W = 7
 ) (
     input logic clk,
