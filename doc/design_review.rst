@@ -366,8 +366,11 @@ Review of the fetch request order in execute packets
 The fetch unit's two budgets were rebuilt to count execute packets instead of
 fetch packets. The new rules were reviewed in the same way, against the
 requirements, the specification and the plan of the change, with a
-cycle-level model of the plan, and the rules as built were checked again on
-that model.
+cycle-level model of the plan. The rules as built were then run on that model
+again, with the plain and compact placements of the loop-rate tests, larger
+loops and 9,515 random loops of 6 to 24 packets at zero wait, and random
+programs with waits and redirects for order, exactly-once dispatch and
+deadlock. The model is not part of the repository.
 
 .. list-table::
    :header-rows: 1
@@ -416,7 +419,7 @@ that model.
    * - 60
      - A loop of sixteen packets of 1 to 8 slots with mixed compact words from word 5, branch in its eleventh packet. With no target pending the current stream fills its six entries with code past the loop's end, the target has only its two reserved entries when the branch comes, and an iteration takes 17 cycles against 16. 16 of 4,705 random loops of 8 to 24 packets missed the rate this way in the model of the rules as built
      - serious
-     - Without a target the current stream is requested only while its count is below twelve packets
+     - Without a target the current stream is requested only while its count is below sixteen packets
      - ``loop_rate_n16`` and ``_n24``, and the random-layout loop tests
    * - 61
      - A count that reads high, planted in the model, hung the front end in 34 of 76 runs, because the starved path waits for a zero count
