@@ -420,7 +420,7 @@ deadlock. The model is not part of the repository.
      - A loop of sixteen packets of 1 to 8 slots with mixed compact words from word 5, branch in its eleventh packet. With no target pending the current stream fills its six entries with code past the loop's end, the target has only its two reserved entries when the branch comes, and an iteration takes 17 cycles against 16. 16 of 4,705 random loops of 8 to 24 packets missed the rate this way in the model of the rules as built
      - serious
      - Without a target the current stream is requested only while its count is below sixteen packets
-     - ``loop_rate_n16`` and ``_n24``, and the random-layout loop tests
+     - ``loop_rate_directed_n16``, three of whose four layouts take 17 cycles an iteration without the bound
    * - 61
      - A count that reads high, planted in the model, hung the front end in 34 of 76 runs, because the starved path waits for a zero count
      - minor

@@ -625,7 +625,8 @@ its reason.
 - `loop_rate_directed_n16` rebuilds a loop that a model of the request order, outside the
   repository, flagged before the current stream's run-ahead was bounded. Only its packet sizes,
   start word, branch packet and F of 8 were taken from the model, so the test runs those sizes in
-  four layouts of its own and may not rebuild the flagged layout word for word.
+  four layouts of its own and may not rebuild the flagged layout word for word. Three of the four
+  take 17 cycles an iteration when the run-ahead bound is lifted in a copy of the RTL.
 - A loop with a NOP n among its delay slots can take a cycle more an iteration than its issue
   cycles at zero wait, because the fetch unit counts the NOP's packet once while the target's
   cycles left count n. The specification's rate leaves such loops out, and they run correctly.
