@@ -221,9 +221,9 @@ data memory, as the requirements state them.
 
 | Figure | Requirement | Measured | Target |
 |---|---|---|---|
-| 64-tap real 16-bit FIR over 1,024 outputs | at least 30 MACs per cycle | 31.78 with zero-wait program memory (0 fetch stall cycles); 28.42 with random-wait program memory (244 stall cycles) | `make fir` |
+| 64-tap real 16-bit FIR over 1,024 outputs | at least 30 MACs per cycle | 31.78 with zero-wait program memory (0 fetch stall cycles); 28.44 with random-wait program memory (242 stall cycles) | `make fir` |
 | Complex 16-bit matrix-vector | at least 90% of two complex matrix products per cycle | 97.9% with zero-wait program memory (0 fetch stall cycles); 68.4% with random-wait program memory (225 stall cycles) | `make matvec` |
-| Complex binary32 FIR | at least 7.5 multiplies per cycle | 7.90 with zero-wait program memory (0 fetch stall cycles); 4.63 with random-wait program memory (2,927 stall cycles) | `make cfir` |
+| Complex binary32 FIR | at least 7.5 multiplies per cycle | 7.90 with zero-wait program memory (0 fetch stall cycles); 4.63 with random-wait program memory (2,925 stall cycles) | `make cfir` |
 | Interrupt to first handler packet, no branch in flight | within 16 cycles | 8 cycles; 15 with an 8-cycle NOP in progress | `make test` (`top_irq_latency`) |
 | Synthesis, ASAP7 RVT, slow corner, 2.5 ns | no negative setup slack | +5.0 ps by the synthesis tool's layout estimate; with ideal clocks before buffering five path groups are negative, worst E3_E4_M at -240.4 ps (see Known issues); 211,470 cells, 21,389 flops, 28,307 um2 | `make synth` |
 | Path groups before repair | no negative slack | fetch_PG_PX -18.1, DP +14.0, DC +146.2, E1_integer -52.5, E1_address -39.4, E1_M_steer +206.8, E2_M_tile +794.2, E3_E4_M -240.4, binary32_M -33.7, binary32_LS +101.5, E2_E5_load +611.1, writeback +920.4, pipe_ctrl +265.2, stall_tree +218.2, reset +832.6, inputs +32.0, outputs +580.2 (ps) | `make synth` |
@@ -576,7 +576,7 @@ its reason.
 - Hold at the fast corner is met with +9.1 ps (`make pnr`), less than the 15 ps margin that hold
   repair aims at, because routing adds delay after the repair. An earlier layout without a
   margin missed hold there by 1.37 ps.
-- With random-wait program memory the kernels reach 28.42 MACs per cycle, 68.4% and 4.63
+- With random-wait program memory the kernels reach 28.44 MACs per cycle, 68.4% and 4.63
   multiplies per cycle (`make kernels`). The program-memory model then delivers less than one fetch packet per
   cycle, fewer than the loops consume. These runs are reported and not held to the requirements.
 - The 64-tap FIR kernel does not follow the plan's schedule, which needs more pair loads than
