@@ -211,8 +211,8 @@ After the layout, `make pnr` runs three checks and fails if any of them fails:
    contents and the done code, as in RTL runs.
 
 `build/pnr/summary.txt` holds the results of all three. On six cores of a machine shared with
-other work, `make synth` took about 3 minutes, the layout about 12 and the equivalence proof
-about 4.
+other work, `make synth` took about 3 minutes, the layout about 9 and the equivalence proof
+about 3.
 
 ## Measured results
 
@@ -225,15 +225,15 @@ data memory, as the requirements state them.
 | Complex 16-bit matrix-vector | at least 90% of two complex matrix products per cycle | 97.9% with zero-wait program memory (0 fetch stall cycles); 68.4% with random-wait program memory (225 stall cycles) | `make matvec` |
 | Complex binary32 FIR | at least 7.5 multiplies per cycle | 7.90 with zero-wait program memory (0 fetch stall cycles); 4.63 with random-wait program memory (2,925 stall cycles) | `make cfir` |
 | Interrupt to first handler packet, no branch in flight | within 16 cycles | 8 cycles; 15 with an 8-cycle NOP in progress | `make test` (`top_irq_latency`) |
-| Synthesis, ASAP7 RVT, slow corner, 2.5 ns | no negative setup slack | +5.0 ps by the synthesis tool's layout estimate; with ideal clocks before buffering five path groups are negative, worst E3_E4_M at -240.4 ps (see Known issues); 211,470 cells, 21,389 flops, 28,307 um2 | `make synth` |
-| Path groups before repair | no negative slack | fetch_PG_PX -18.1, DP +14.0, DC +146.2, E1_integer -52.5, E1_address -39.4, E1_M_steer +206.8, E2_M_tile +794.2, E3_E4_M -240.4, binary32_M -33.7, binary32_LS +101.5, E2_E5_load +611.1, writeback +920.4, pipe_ctrl +265.2, stall_tree +218.2, reset +832.6, inputs +32.0, outputs +580.2 (ps) | `make synth` |
-| Front end in synthesis | at most 5,000 flops | 33,904 of the 211,470 cells and 4,826 flops (`u_fetch` 8,050 and 2,350, `u_expand` 12,108 and 2,139, `u_dispatch` 13,746 and 337) | `make synth` |
-| Layout, setup, 2.5 ns | no negative setup slack | worst +117.9 ps at WC, +394.4 ps at BC, total negative slack 0 | `make pnr` |
-| Layout, hold | no negative hold slack | worst +9.1 ps at BC, +80.1 ps at WC, total negative slack 0 | `make pnr` |
+| Synthesis, ASAP7 RVT, slow corner, 2.5 ns | no negative setup slack | +2.0 ps by the synthesis tool's layout estimate; with ideal clocks before buffering nine path groups are negative, worst E3_E4_M at -319.1 ps (see Known issues); 209,218 cells, 21,373 flops, 28,101 um2 | `make synth` |
+| Path groups before repair | no negative slack | fetch_PG_PX -31.6, DP -179.6, DC +234.7, E1_integer -101.9, E1_address -45.9, E1_M_steer -159.1, E2_M_tile +617.4, E3_E4_M -319.1, binary32_M -18.1, binary32_LS +161.3, E2_E5_load +275.1, writeback +841.0, pipe_ctrl +310.9, stall_tree -42.8, reset +753.5, inputs -2.5, outputs +588.5 (ps) | `make synth` |
+| Front end in synthesis | at most 5,000 flops | 33,834 of the 209,218 cells and 4,826 flops (`u_fetch` 7,979 and 2,350, `u_expand` 12,385 and 2,139, `u_dispatch` 13,470 and 337) | `make synth` |
+| Layout, setup, 2.5 ns | no negative setup slack | worst +125.3 ps at WC, +423.8 ps at BC, total negative slack 0 | `make pnr` |
+| Layout, hold | no negative hold slack | worst +10.5 ps at BC, +77.2 ps at WC, total negative slack 0 | `make pnr` |
 | Layout, routing | every net routed, no DRC violation | 0 unrouted nets, 0 routing DRC violations | `make pnr` |
-| Layout, size | none | core 56,518 um2, cell area 33,611 um2, utilization 59.5%, 272,644 cells without fill and taps, 21,389 flops, 0 latches | `make pnr` |
+| Layout, size | none | core 56,121 um2, cell area 33,552 um2, utilization 59.8%, 273,300 cells without fill and taps, 21,373 flops, 0 latches | `make pnr` |
 | Routed netlist against the RTL | proved equal | equivalent (mode replace, registers free, 235 outputs) | `make pnr` |
-| Routed netlist from X, `loop_kernel` | passes, every control output known after reset | passes (done at cycle 575, 49 memory checks), no cycle with an unknown control output | `make pnr` |
+| Routed netlist from X, `loop_kernel` | passes, every control output known after reset | passes (done at cycle 588, 49 memory checks), no cycle with an unknown control output | `make pnr` |
 | Formal proofs | pass | result latency of every .L, .S, .M, binary32 and .D/load unit of both sides and load/store transfers under stall, proved unbounded; pipeline control (entries only at boundaries and never during a return, annulled packets, stall hold, write collisions) at small sizes, unbounded; fetch, expansion and dispatch in program order with nothing skipped or repeated, bounded at nine cycles from reset; dispatch alone on free expanded packets, unbounded by induction in 16 jobs, with a stream switch after two branch packets reached at step 4; 33 jobs pass, and the same properties pass bound into 15 cluster tests in the simulator | `make formal` |
 | Mutants of the cluster | every one killed, at most two waived | 105 rows, from 7 to 11 in each unit and 53 in control logic: 100 killed, 3 proved equivalent (m088, m105, m120), 2 waived (m108, m111) | `make mutants` |
 | Line and branch coverage | 90% each | lines 97.8% (1890 of 1933) and branches 95.9% (748 of 780) of the cluster's `rtl/` files before exclusions, 100% of both after the 75 listed exclusions, all 71 cover points hit, 172 cluster tests passed and the 2 known failures left out | `make coverage` |
@@ -561,19 +561,20 @@ again are left out, so the count is a lower bound of the conflicts.
 Each line is a known failure, a missed or unconfirmed target, or a weakness of the checks, with
 its reason.
 
-- Synthesis misses the clock before repair in five path groups (`make synth`): fetch_PG_PX
-  -18.1, E1_integer -52.5, E1_address -39.4, E3_E4_M -240.4 and binary32_M -33.7 ps. The worst,
-  E3_E4_M, is the binary32 normalization and rounding of the .M units in E4 into the result
-  register. The .M unit alone showed +130.8 ps in that stage, so the miss comes with the
+- Synthesis misses the clock before repair in nine path groups (`make synth`): fetch_PG_PX
+  -31.6, DP -179.6, E1_integer -101.9, E1_address -45.9, E1_M_steer -159.1, E3_E4_M -319.1,
+  binary32_M -18.1, stall_tree -42.8 and inputs -2.5 ps. The worst, E3_E4_M, is the binary32
+  normalization and rounding of the .M units in E4 into the result register. The .M unit alone showed +130.8 ps in that stage, so the miss comes with the
   cluster's placement of the path, and two rebalancing attempts of E3 and E4 did not close it in
   the whole cluster. The release's run had E3_E4_M alone negative, at
-  -204.0 ps. The synthesis tool's layout estimate meets the clock with +5.0 ps, and the layout met
-  setup with +117.9 ps (`make pnr`, see Measured results). Figures before repair moved by up to
-  about 150 ps between synthesis runs of nearly the same RTL.
+  -204.0 ps. The synthesis tool's layout estimate meets the clock with +2.0 ps, and the layout met
+  setup with +125.3 ps (`make pnr`, see Measured results). Figures before repair moved by up to
+  about 150 ps between synthesis runs of nearly the same RTL: the run before the last change of
+  the fetch unit, which only raised a bound from twelve to sixteen, had five negative groups.
 - Normal binary32 products of .M are rounded in E4 and not in E3 with a compound adder as the
   plan suggests, because the failing E4 path was the subnormal case, which stays in E4 either
   way.
-- Hold at the fast corner is met with +9.1 ps (`make pnr`), less than the 15 ps margin that hold
+- Hold at the fast corner is met with +10.5 ps (`make pnr`), less than the 15 ps margin that hold
   repair aims at, because routing adds delay after the repair. An earlier layout without a
   margin missed hold there by 1.37 ps.
 - With random-wait program memory the kernels reach 28.44 MACs per cycle, 68.4% and 4.63
