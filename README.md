@@ -47,7 +47,7 @@ model and tests, the formal proofs, the synthesis constraints in `syn/` and the 
 `dv/known_failures.txt`.
 
 Since the release the binary32 rounding helpers moved into the package, which left the elaborated
-netlist as it was. The cluster's constraints give the data-port requests an output delay of 70% of
+netlist as it was, as compared by hand after elaboration. The cluster's constraints give the data-port requests an output delay of 70% of
 the period, to match the controller's input delay. The fetch unit counts the execute packets that
 each stream holds by their ends, where it counted fetch packets, so that loops of six or more
 packets run at the rate that the specification now states. The figures under Measured results
