@@ -105,7 +105,8 @@ module fdsp_fetch_checker #(
 
   a_current_budget :
   assert property (@(posedge clk) disable iff (!rst_n)
-    alloc && !alloc_to_tgt && tgt_on && !tgt_stop && !redirect && !cur_starved |-> cur_ends < ENDS_W'(tgt_left));
+    alloc && !alloc_to_tgt && tgt_on && !tgt_stop && !redirect && !cur_starved |->
+      cur_ends < ENDS_W'(tgt_left));
 
   a_current_ahead :
   assert property (@(posedge clk) disable iff (!rst_n)
