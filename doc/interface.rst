@@ -1879,8 +1879,9 @@ Held accesses follow a few further rules, each of which the protocol models
    * - Store with the write buffer full
      - The store has been posted
    * - Store to MAINT_CMD
-     - The walk is done and every write queued before or during it has
-       received its response (see Maintenance)
+     - Commands 0 and 4, two cycles after the command starts. Any other
+       command, when the walk is done and every write queued before or during
+       it has received its response (see Maintenance)
    * - Store to SIZE
      - The writeback-invalidate at the old size is done, every write queued
        before or during it has received its response, and the new size is in
@@ -2315,12 +2316,12 @@ of the address space. A count of 0 touches nothing. A block command finds
 the lines through the tags whatever the attribute bits say, so it also
 reaches lines of a region whose bit is already clear. Every dirty line that
 a writeback command walks becomes one write line, in walk order, behind
-every write already queued. A command completes after its walk is done and
-every write queued before or during it, its own write lines included, has
-received its response. At cache size 0 there is nothing to walk. Commands 0
-and 4 complete two cycles after they start, and the others three cycles
-after they start, or later while a write queued before them waits for its
-response.
+every write already queued. Commands 0 and 4 complete two cycles after they
+start, at any cache size and whatever writes are queued. Any other command
+completes after its walk is done and every write queued before or during
+it, its own write lines included, has received its response. At cache size
+0 there is nothing to walk, and such a command completes three cycles after
+it starts, or later while a write queued before it waits for its response.
 
 Where requests meet in the controller
 -------------------------------------
@@ -2385,8 +2386,8 @@ Where requests meet in the controller
    * - A read of FAULT_ADDR or FAULT_INFO and a write error (cause 7)
      - No order. The error is recorded when the write's response arrives,
        which can be long after younger accesses. A maintenance command
-       waits for every queued write's response, so a read after it sees
-       every earlier write error
+       other than 0 and 4 waits for every queued write's response, so a read
+       after it sees every earlier write error
    * - Faults recorded at one edge
      - Taken in the order bus error, port A, port B. The first fills the
        record if it is empty, and the rest set the overflow bit

@@ -779,9 +779,3 @@ The controller's own known issues and the limits of its checks:
 - A port posts at most one store at an edge, so a held store and a store in M1 of one port that
   win their banks together post one after the other. Chains of bank losses add cancellations in M1
   beyond the rules' minimum. Both cost cycles, not data.
-- The controller's Maintenance section says that a command completes only after every write
-  queued before it has received its response, and the row of a store to MAINT_CMD under Blocking
-  operations and the row on reads after a command under Where requests meet in the controller
-  repeat it. Commands 0 and 4 complete at once instead, as the command table says, at every cache
-  size, so a posted write can still be waiting when they complete. A probe of the controller alone
-  in the simulator showed this, and no test checks it.
