@@ -53,6 +53,9 @@ module fdsp_fetch
   logic [STREAMS-1:0] strm_fresh;
   logic [OFFSET_W-1:0] strm_start[STREAMS];
 
+  // Requests counted as one that still wait for their data
+  logic [COUNT_W-1:0] strm_pend[STREAMS];
+
   // Fetch packets still to request for the target's first execute packet
   logic [1:0] tgt_first_left;
 
@@ -96,6 +99,8 @@ module fdsp_fetch
   logic [ENDS_W-1:0] ends_base[STREAMS];
   logic [ENDS_COUNT_W-1:0] rsp_add[STREAMS];
   logic [ENDS_W-1:0] ends_now[STREAMS];
+  logic [STREAMS-1:0] ends_arrived;
+  logic [COUNT_W-1:0] pend_now[STREAMS];
   logic signed [ENDS_W:0] cur_gap;
   logic signed [ENDS_W:0] tgt_gap;
   logic signed [ENDS_W:0] ahead_gap;
@@ -243,8 +248,9 @@ module fdsp_fetch
       cur_want = strm_active[cur_sid] && cur_room && ahead_short;
       tgt_want = 1'b0;
     end
-    // An illegal packet of nine chained slots leaves the count short of its end. Starving twice
-    // with nothing requested also fetches, so that a wrong count can cost cycles but never hang.
+    // A packet of undefined or chained slots is taken without an end and can leave the count
+    // short by one. Starving twice with nothing requested also fetches, so that a wrong count
+    // can cost cycles but never hang.
     if (fbuf.cur_starved && ord_count[cur_sid] == '0 && cur_room && !(tgt_on && tgt_due) &&
         (strm_ends[cur_sid] == '0 || starved_again_q)) begin
       cur_want = 1'b1;
@@ -372,8 +378,8 @@ module fdsp_fetch
 
   // Count packet ends per stream
   // A response adds its fetch packet's ends in place of the one it was counted as, and each
-  // packet DP takes removes one. The first fetch packet of a stream counts only from its start
-  // slot, and as nothing until it arrives.
+  // packet DP takes removes one of the ends that have arrived. The first fetch packet of a
+  // stream counts only from its start slot, and as nothing until it arrives.
   assign rsp_counted = rsp_fire && ent_state[rsp_idx] == ENT_PEND;
   assign rsp_start = ent_first[rsp_idx] ? strm_start[ent_sid[rsp_idx]] : '0;
 
@@ -392,11 +398,19 @@ module fdsp_fetch
   always_comb begin
     for (int s = 0; s < STREAMS; s++) begin
       logic rsp_here;
+      logic counted_here;
+      logic replaced;
       rsp_here = rsp_counted && ent_sid[rsp_idx] == 1'(s);
-      ends_base[s] = strm_ends[s] + ENDS_W'(counted_q && counted_sid_q == 1'(s)) -
-          ENDS_W'(rsp_here && !ent_first[rsp_idx]);
+      counted_here = counted_q && counted_sid_q == 1'(s);
+      replaced = rsp_here && !ent_first[rsp_idx];
+      ends_base[s] = strm_ends[s] + ENDS_W'(counted_here) - ENDS_W'(replaced);
       rsp_add[s] = rsp_here ? rsp_ends : '0;
       ends_now[s] = ends_base[s] + ENDS_W'(rsp_add[s]);
+      pend_now[s] = strm_pend[s] + COUNT_W'(counted_here) - COUNT_W'(replaced);
+
+      // Test ends_now > pend_now without a subtractor behind the packet-end count, the slowest
+      // path. It holds because strm_ends never falls below strm_pend.
+      ends_arrived[s] = strm_ends[s] != ENDS_W'(strm_pend[s]) || rsp_add[s] != '0;
     end
   end
 
@@ -418,6 +432,7 @@ module fdsp_fetch
     if (!rst_n) begin
       for (int s = 0; s < STREAMS; s++) begin
         strm_ends[s] <= '0;
+        strm_pend[s] <= '0;
         strm_start[s] <= '0;
       end
       strm_fresh <= '0;
@@ -431,9 +446,11 @@ module fdsp_fetch
       for (int s = 0; s < STREAMS; s++) begin
         logic [ENDS_W-1:0] ends;
         ends = ends_now[s];
-        // An illegal packet of nine chained slots is taken without an end
-        if (fbuf.taken[s] && ends != '0) ends = ends - 1'b1;
+        // Undefined or chained slots are taken as a packet without an end. Such a packet must
+        // leave the placeholders of outstanding requests alone, since their data may hold no end.
+        if (fbuf.taken[s] && ends_arrived[s]) ends = ends - 1'b1;
         strm_ends[s] <= drop_sid[s] ? '0 : ends;
+        strm_pend[s] <= drop_sid[s] ? '0 : pend_now[s];
 
         if (restart_sid[s]) begin
           strm_fresh[s] <= !(alloc && alloc_sid == 1'(s));

@@ -33,6 +33,10 @@ module fdsp_fetch_checker #(
     input logic [ENDS_W-1:0] cur_ends,
     input logic [ENDS_W-1:0] tgt_ends,
     input logic [1:0][ENDS_W-1:0] ends,
+    input logic [1:0][COUNT_W-1:0] pend,
+    input logic [1:0] counted_late,
+    input logic [ENTRIES-1:0] entry_waiting,
+    input logic [ENTRIES-1:0] entry_sid,
     input logic cur_starved,
     input logic rsp_entry_waiting
 );
@@ -42,6 +46,7 @@ module fdsp_fetch_checker #(
   logic req_fire;
   logic rsp_fire;
   logic [SHADOW_W-1:0] outstanding;
+  logic [1:0][SHADOW_W-1:0] waiting;
 
   assign req_fire = pf_req_valid && pf_req_ready;
   assign rsp_fire = pf_rsp_valid && pf_rsp_ready;
@@ -52,6 +57,16 @@ module fdsp_fetch_checker #(
       outstanding <= '0;
     end else begin
       outstanding <= outstanding + SHADOW_W'(req_fire) - SHADOW_W'(rsp_fire);
+    end
+  end
+
+  // Count each stream's waiting entries that stand as one end
+  always_comb begin
+    for (int s = 0; s < 2; s++) begin
+      waiting[s] = '0;
+      for (int e = 0; e < ENTRIES; e++) begin
+        waiting[s] = waiting[s] + SHADOW_W'(entry_waiting[e] && entry_sid[e] == 1'(s));
+      end
     end
   end
 
@@ -118,6 +133,17 @@ module fdsp_fetch_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
     32'(ends[0]) <= ENTRIES * 14 && 32'(ends[1]) <= ENTRIES * 14);
 
+  // A request made last cycle is in the entries but not yet in the counts
+  a_ends_cover_requests :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    32'(ends[0]) + 32'(counted_late[0]) >= 32'(waiting[0]) &&
+      32'(ends[1]) + 32'(counted_late[1]) >= 32'(waiting[1]));
+
+  a_requests_tracked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    32'(pend[0]) + 32'(counted_late[0]) == 32'(waiting[0]) &&
+      32'(pend[1]) + 32'(counted_late[1]) == 32'(waiting[1]));
+
   // A switch finds the current stream's requests stopped, since its entries are dropped now
   a_no_request_for_dropped_stream :
   assert property (@(posedge clk) disable iff (!rst_n) switch_tgt |-> !(alloc && !alloc_to_tgt));
@@ -163,6 +189,21 @@ bind fdsp_fetch fdsp_fetch_checker #(
     .cur_ends(ends_now[cur_sid]),
     .tgt_ends(ends_now[tgt_sid]),
     .ends({strm_ends[1], strm_ends[0]}),
+    .pend({strm_pend[1], strm_pend[0]}),
+    .counted_late({counted_q && counted_sid_q, counted_q && !counted_sid_q}),
+    .entry_waiting({
+      ent_state[7] == ENT_PEND && !ent_first[7],
+      ent_state[6] == ENT_PEND && !ent_first[6],
+      ent_state[5] == ENT_PEND && !ent_first[5],
+      ent_state[4] == ENT_PEND && !ent_first[4],
+      ent_state[3] == ENT_PEND && !ent_first[3],
+      ent_state[2] == ENT_PEND && !ent_first[2],
+      ent_state[1] == ENT_PEND && !ent_first[1],
+      ent_state[0] == ENT_PEND && !ent_first[0]
+    }),
+    .entry_sid({
+      ent_sid[7], ent_sid[6], ent_sid[5], ent_sid[4], ent_sid[3], ent_sid[2], ent_sid[1], ent_sid[0]
+    }),
     .cur_starved(fbuf.cur_starved),
     .rsp_entry_waiting(ent_state[rsp_idx] == ENT_PEND || ent_state[rsp_idx] == ENT_DROP)
 );
