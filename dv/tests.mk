@@ -219,7 +219,7 @@ ARGS_monitor_planted = +plant=40
 # The same programs on the reference model alone, which holds them to their own
 # expectations, with no stall cycle in the loops of fe_full_loops
 TESTS += alone_flag_timing alone_m_wrap alone_fe_targets alone_fe_full_loops alone_fe_zero_layout
-TESTS += alone_fe_stall_switch alone_fe_reset_edge
+TESTS += alone_fe_stall_switch alone_fe_reset_edge alone_fe_zero_region
 TOP_alone_flag_timing = fdsp_model_alone
 FILES_alone_flag_timing = dv/tests/model_alone.f
 ARGS_alone_flag_timing = +TEST=flag_timing
@@ -241,6 +241,9 @@ ARGS_alone_fe_stall_switch = +TEST=fe_stall_switch
 TOP_alone_fe_reset_edge = fdsp_model_alone
 FILES_alone_fe_reset_edge = dv/tests/model_alone.f
 ARGS_alone_fe_reset_edge = +TEST=fe_reset_edge
+TOP_alone_fe_zero_region = fdsp_model_alone
+FILES_alone_fe_zero_region = dv/tests/model_alone.f
+ARGS_alone_fe_zero_region = +TEST=fe_zero_region
 
 # Front end
 TESTS += fe_s1 fe_s2
@@ -309,6 +312,21 @@ TESTS += top_fe_reset_edge
 TOP_top_fe_reset_edge = fdsp_tb_top
 FILES_top_fe_reset_edge = dv/tb/fdsp_tb.f
 ARGS_top_fe_reset_edge = +TEST=fe_reset_edge +reset_edge_transfers
+# Zero-layout regions with program memory ready in 40, 55 and 70 percent of cycles,
+# each response 1 to 3 cycles after its request reaches the head of the queue
+TESTS += top_fe_zero_region_ready40 top_fe_zero_region_ready55 top_fe_zero_region_ready70
+TOP_top_fe_zero_region_ready40 = fdsp_tb_top
+FILES_top_fe_zero_region_ready40 = dv/tb/fdsp_tb.f
+SEED_top_fe_zero_region_ready40 = 1
+ARGS_top_fe_zero_region_ready40 = +TEST=fe_zero_region +READY_PERCENT=40 +FETCH_MAX_WAIT=2
+TOP_top_fe_zero_region_ready55 = fdsp_tb_top
+FILES_top_fe_zero_region_ready55 = dv/tb/fdsp_tb.f
+SEED_top_fe_zero_region_ready55 = 2
+ARGS_top_fe_zero_region_ready55 = +TEST=fe_zero_region +READY_PERCENT=55 +FETCH_MAX_WAIT=2
+TOP_top_fe_zero_region_ready70 = fdsp_tb_top
+FILES_top_fe_zero_region_ready70 = dv/tb/fdsp_tb.f
+SEED_top_fe_zero_region_ready70 = 3
+ARGS_top_fe_zero_region_ready70 = +TEST=fe_zero_region +READY_PERCENT=70 +FETCH_MAX_WAIT=2
 
 # .M units
 TESTS += mul_s1 mul_s2

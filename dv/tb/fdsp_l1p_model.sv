@@ -112,6 +112,9 @@ module fdsp_l1p_model
       7, 8: delay = rng.range(2, 3);
       default: delay = rng.range(4, max_wait);
     endcase
+
+    // Cap every draw, so that a limit below 4 also bounds the middle and the tail
+    if (delay > max_wait) delay = max_wait;
     return delay < min_wait ? min_wait : delay;
   endfunction
 

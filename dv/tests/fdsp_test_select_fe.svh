@@ -23,6 +23,10 @@ function automatic fdsp_test create_fe_flag_test(string name, int unsigned seed)
       fe_zero_layout_test created = new(name, seed);
       test = created;
     end
+    "fe_zero_region": begin
+      fe_zero_region_test created = new(name, seed);
+      test = created;
+    end
     "fe_irq_refill": begin
       fe_irq_refill_test created = new(name, seed);
       test = created;

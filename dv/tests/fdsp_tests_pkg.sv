@@ -261,6 +261,7 @@ package fdsp_tests_pkg;
   `include "fdsp_test_flags.svh"
   `include "fdsp_test_mwrap.svh"
   `include "fdsp_test_fe.svh"
+  `include "fdsp_test_fe_zero_region.svh"
   `include "fdsp_test_select_fe.svh"
   `include "fdsp_test_cover.svh"
   `include "fdsp_test_closure.svh"
