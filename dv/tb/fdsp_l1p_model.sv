@@ -112,6 +112,8 @@ module fdsp_l1p_model
       7, 8: delay = rng.range(2, 3);
       default: delay = rng.range(4, max_wait);
     endcase
+    // A longest wait below 4 also caps the draws of 2 and 3 above
+    if (delay > max_wait) delay = max_wait;
     return delay < min_wait ? min_wait : delay;
   endfunction
 

@@ -11,6 +11,11 @@ module fdsp_fe_tb;
   localparam logic [31:0] PLAIN_END = 32'h0000_6000;
   localparam logic [31:0] SPAN_BASE = 32'h0000_8000;
   localparam logic [31:0] SPAN_END = 32'h0000_A000;
+  localparam logic [31:0] ENDLESS_BASE = 32'h0000_C000;
+  localparam logic [31:0] ENDLESS_END = 32'h0000_E000;
+  localparam logic [31:0] HANDLER_ADDR = PLAIN_BASE + 32'h0000_1800;
+  localparam logic [31:0] LAYOUT_ZERO_WORD = 32'hE000_0000;
+  localparam int unsigned FAULT_ISSUE_CYCLES = 2;
   localparam int unsigned WINDOW = PACKET_UNITS;
   localparam int unsigned HANG_LIMIT = 1000;
   localparam int unsigned DELAY_PACKETS = 5;
@@ -110,6 +115,18 @@ module fdsp_fe_tb;
   int unsigned compact_targets;
   int unsigned spanning_packets;
   int unsigned stall_count;
+
+  // Code without packet ends
+  bit endless;
+  logic fault_pending;
+  int unsigned fault_countdown;
+  logic handler_return;
+  int unsigned nop_cycles;
+  int unsigned endless_targets[8];
+  int unsigned chained_packets;
+  int unsigned undefined_packets;
+  int unsigned exceptions;
+  int unsigned nops_cut;
 
   ref_slot_t cur_ref[$];
   ref_slot_t tgt_ref[$];
@@ -385,6 +402,8 @@ module fdsp_fe_tb;
 
     if (redirect) begin
       tgt_on   = 1'b0;
+      fault_pending = 1'b0;
+      nop_cycles = 0;
       cur_ptr  = redirect_addr;
       tgt_live = 1'b0;
       redirects++;
@@ -425,7 +444,8 @@ module fdsp_fe_tb;
   // Streams are sent back before they run off the end of a region
   function automatic logic near_end(input logic [31:0] ptr);
     return (ptr >= RANDOM_END - 32'h100 && ptr < PLAIN_BASE) ||
-        (ptr >= PLAIN_END - 32'h100 && ptr < SPAN_BASE) || ptr >= SPAN_END - 32'h100;
+        (ptr >= PLAIN_END - 32'h100 && ptr < SPAN_BASE) ||
+        (ptr >= SPAN_END - 32'h100 && ptr < ENDLESS_BASE) || ptr >= ENDLESS_END - 32'h100;
   endfunction
 
   // Fill program regions
@@ -491,9 +511,17 @@ module fdsp_fe_tb;
     end
   endtask
 
+  // Every word a header with layout 0, so no slot ends a packet
+  task automatic fill_endless(input logic [31:0] base, input logic [31:0] limit);
+    for (logic [31:0] addr = base; addr < limit; addr += 4) u_l1p.write_word(addr, LAYOUT_ZERO_WORD);
+  endtask
+
   task automatic apply_reset(input int unsigned cycles);
     rst_n = 1'b0;
     tgt_on = 1'b0;
+    fault_pending = 1'b0;
+    handler_return = 1'b0;
+    nop_cycles = 0;
     tgt_countdown = 0;
     fe.tgt_req_valid = 1'b0;
     fe.tgt_req_left = '0;
@@ -756,12 +784,129 @@ module fdsp_fe_tb;
     end
   endtask
 
+  // Pick a target at any word of the code without ends, sometimes the high half of a word
+  function automatic logic [31:0] pick_endless_target();
+    logic [31:0] addr;
+    addr = ENDLESS_BASE + 32'(32 * draw(0, (ENDLESS_END - ENDLESS_BASE) / 32 - 16)) +
+        32'(4 * draw(0, 7));
+    if (chance(20)) addr[1] = 1'b1;
+    return addr;
+  endfunction
+
+  function automatic logic in_endless(input logic [31:0] addr);
+    return addr >= ENDLESS_BASE && addr < ENDLESS_END;
+  endfunction
+
+  // Flag a packet that DP finds illegal: an undefined slot, or eight slots without an end
+  task automatic note_packet(input win_slot_t window[WINDOW], input int unsigned length);
+    logic chained;
+    logic undefined;
+    chained = length == WINDOW && window[WINDOW-1].pbit;
+    undefined = 1'b0;
+    for (int i = 0; i < length; i++) begin
+      if (window[i].instr[31:1] == LAYOUT_ZERO_WORD[31:1]) undefined = 1'b1;
+    end
+    if (chained) chained_packets++;
+    if (undefined) undefined_packets++;
+    if ((chained || undefined) && !fault_pending) begin
+      fault_pending = 1'b1;
+      fault_countdown = FAULT_ISSUE_CYCLES + 1;
+    end
+  endtask
+
+  // Random consumer that takes whole packets as DP does, with multi-cycle NOPs and exceptions
+  task automatic run_endless(input int unsigned cycles, input int unsigned reset_at);
+    for (int unsigned n = 0; n < cycles; n++) begin
+      int unsigned length;
+      logic issued;
+      @(negedge clk);
+      cycle++;
+      if (n == reset_at) begin
+        $display("phase endless: reset in mid-traffic at cycle %0d, %0d requests outstanding",
+                 cycle, u_fetch.out_count);
+        apply_reset(3);
+        @(negedge clk);
+        cycle++;
+      end
+      check_windows();
+
+      // Take the exception when the illegal packet reaches E1
+      if (fault_pending && fault_countdown == 0) begin
+        exceptions++;
+        drive(0, 1'b0, 1'b1, HANDLER_ADDR);
+        handler_return = 1'b1;
+        continue;
+      end
+
+      // Return from the handler once its first packet is taken
+      if (handler_return && !tgt_on && cur_ptr != HANDLER_ADDR) begin
+        tgt_on = 1'b1;
+        tgt_addr = pick_target(RANDOM_BASE, RANDOM_END);
+        tgt_countdown = DELAY_PACKETS;
+        handler_return = 1'b0;
+      end else if (!handler_return && !tgt_on && chance(8)) begin
+        tgt_on = 1'b1;
+        tgt_addr = chance(40) ? pick_endless_target() :
+            chance(70) ? pick_target(RANDOM_BASE, RANDOM_END) : pick_target(SPAN_BASE, SPAN_END);
+        tgt_countdown = draw(0, DELAY_PACKETS);
+      end else if (tgt_on && tgt_countdown != 0 && chance(3)) begin
+        tgt_on   = chance(50);
+        tgt_addr = pick_target(RANDOM_BASE, RANDOM_END);
+      end
+
+      issued = 1'b0;
+      if (tgt_on && tgt_countdown == 0) begin
+        // Drop the rest of a multi-cycle NOP when the target is due
+        if (nop_cycles != 0) nops_cut++;
+        nop_cycles = 0;
+        length = packet_length(tgt_window, tgt_valid);
+        if (length != 0 && chance(85)) begin
+          if (in_endless(tgt_addr)) endless_targets[tgt_addr[4:2]]++;
+          note_packet(tgt_window, length);
+          drive(length, 1'b1, 1'b0, 32'd0);
+          tgt_on = 1'b0;
+          issued = 1'b1;
+        end else begin
+          idle();
+        end
+      end else if (nop_cycles != 0) begin
+        // Each empty packet of a NOP is an issue cycle that takes nothing
+        nop_cycles--;
+        idle();
+        if (tgt_on) tgt_countdown--;
+        issued = 1'b1;
+      end else begin
+        length = packet_length(cur_window, cur_valid);
+        if (length != 0 && chance(85)) begin
+          note_packet(cur_window, length);
+          drive(length, 1'b0, 1'b0, 32'd0);
+          if (tgt_on) tgt_countdown--;
+          if (chance(15)) nop_cycles = draw(1, 7);
+          issued = 1'b1;
+        end else begin
+          idle(length == 0);
+        end
+      end
+      if (fault_pending && issued) fault_countdown--;
+
+      if (near_end(cur_ptr)) begin
+        @(negedge clk);
+        cycle++;
+        check_windows();
+        tgt_on = 1'b0;
+        handler_return = 1'b0;
+        drive(0, 1'b0, 1'b1, RANDOM_BASE);
+      end
+    end
+  endtask
+
   initial begin
     int unsigned seed;
     int unsigned random_cycles;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     trace = $test$plusargs("trace");
     strict_switch = $test$plusargs("strict_switch");
+    endless = $test$plusargs("endless");
     if (!$value$plusargs("cycles=%d", random_cycles)) random_cycles = 20000;
     void'($urandom(seed));
     errors = 0;
@@ -774,6 +919,7 @@ module fdsp_fe_tb;
     fill_random(RANDOM_BASE, RANDOM_END);
     fill_plain(PLAIN_BASE, PLAIN_END);
     fill_span(SPAN_BASE, SPAN_END);
+    fill_endless(ENDLESS_BASE, ENDLESS_END);
 
     u_l1p.configure(seed, WAIT_ZERO);
     apply_reset(4);
@@ -793,12 +939,33 @@ module fdsp_fe_tb;
     end
     run_late_target(PLAIN_BASE + 32'h400, PLAIN_BASE + 32'h1000);
 
-    $display("phase random: %0d cycles with random waits", random_cycles);
     u_l1p.configure(seed, WAIT_RANDOM);
     @(negedge clk);
     check_windows();
     drive(0, 1'b0, 1'b1, RANDOM_BASE);
-    run_random(random_cycles, random_cycles / 2);
+    if (endless) begin
+      $display("phase endless: %0d cycles with random waits", random_cycles);
+      run_endless(random_cycles, random_cycles / 2);
+      $display(
+          "phase endless: %0d exceptions, %0d chained packets, %0d with undefined slots, %0d NOPs cut short",
+          exceptions, chained_packets, undefined_packets, nops_cut);
+      begin
+        string counts;
+        counts = "";
+        for (int w = 0; w < 8; w++) begin
+          counts = {counts, $sformatf(" %0d", endless_targets[w])};
+          if (endless_targets[w] == 0)
+            fail($sformatf("no target taken at word %0d of code without ends", w));
+        end
+        $display("phase endless: targets taken at words 0 to 7:%s", counts);
+      end
+      if (chained_packets == 0) fail("no packet of eight chained slots taken");
+      if (exceptions == 0) fail("no exception taken");
+      if (nops_cut == 0) fail("no NOP cut short by a due target");
+    end else begin
+      $display("phase random: %0d cycles with random waits", random_cycles);
+      run_random(random_cycles, random_cycles / 2);
+    end
     if (redirects_outstanding == 0) fail("no redirect met outstanding requests");
 
     errors += u_l1p.errors;

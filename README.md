@@ -561,6 +561,14 @@ again are left out, so the count is a lower bound of the conflicts.
 Each line is a known failure, a missed or unconfirmed target, or a weakness of the checks, with
 its reason.
 
+- `fe_endless_s1` and `fe_endless_s2` fail the fetch checker's `a_ends_bounded` in both
+  simulators. They run the front-end testbench with `+endless`, which branches to every word of
+  fetch packets that hold only layout-0 headers and takes their eight-slot packets until the
+  exception. The random phase of `fe_s1` and `fe_s2` reaches this only by chance (seed 15 of
+  seeds 1 to 40 in the simulator), because it has no such region and never branches into one.
+- The front-end testbench prints its pass line even when a bound checker fails in the simulator,
+  which goes on after a failed assertion. Such a run fails only through the `ERROR:` lines of its
+  log.
 - Synthesis misses the clock before repair in nine path groups (`make synth`): fetch_PG_PX
   -31.6, DP -179.6, E1_integer -101.9, E1_address -45.9, E1_M_steer -159.1, E3_E4_M -319.1,
   binary32_M -18.1, stall_tree -42.8 and inputs -2.5 ps. The worst, E3_E4_M, is the binary32
