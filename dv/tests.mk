@@ -256,17 +256,16 @@ FILES_fe_switch_full_rate = dv/unit/fe/fe.f
 SEED_fe_switch_full_rate = 1
 ARGS_fe_switch_full_rate = +strict_switch +cycles=2000
 # Branches into fetch packets whose every word is a header with layout 0, at the two ends of the
-# request-ready range. A response waits 0 to 2 cycles once it is the oldest, so 1 to 3 cycles after
-# its request where none is queued ahead of it.
+# request-ready range, with each response 1 to 3 cycles after its request transfers
 TESTS += fe_endless_s1 fe_endless_s2
 TOP_fe_endless_s1 = fdsp_fe_tb
 FILES_fe_endless_s1 = dv/unit/fe/fe.f
 SEED_fe_endless_s1 = 1
-ARGS_fe_endless_s1 = +endless +READY_PERCENT=40 +FETCH_MAX_WAIT=2
+ARGS_fe_endless_s1 = +endless +READY_PERCENT=40 +FETCH_MAX_WAIT=2 +FETCH_WAIT_FROM_REQUEST
 TOP_fe_endless_s2 = fdsp_fe_tb
 FILES_fe_endless_s2 = dv/unit/fe/fe.f
 SEED_fe_endless_s2 = 2
-ARGS_fe_endless_s2 = +endless +READY_PERCENT=70 +FETCH_MAX_WAIT=2
+ARGS_fe_endless_s2 = +endless +READY_PERCENT=70 +FETCH_MAX_WAIT=2 +FETCH_WAIT_FROM_REQUEST
 
 # Front end through the cluster
 TESTS += top_fe_targets_s1 top_fe_targets_s2 top_fe_targets_zero_wait

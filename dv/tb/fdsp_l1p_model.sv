@@ -28,6 +28,7 @@ module fdsp_l1p_model
   int max_wait = MAX_WAIT;
   int min_wait = 0;
   bit ready_in_reset = 1'b1;
+  bit wait_from_request = 1'b0;
 
   // Accepted requests waiting for their response
   logic [31:5] pending_addr[$];
@@ -59,6 +60,7 @@ module fdsp_l1p_model
     void'($value$plusargs("READY_PERCENT=%d", ready_percent));
     void'($value$plusargs("FETCH_MIN_WAIT=%d", min_wait));
     if ($test$plusargs("READY_LOW_IN_RESET")) ready_in_reset = 1'b0;
+    wait_from_request = $test$plusargs("FETCH_WAIT_FROM_REQUEST");
     $display("l1p: request ready %0d%%, responses after at least %0d waits", ready_percent, min_wait);
   end
 
@@ -208,6 +210,13 @@ module fdsp_l1p_model
       // Count down the head's wait
       if (pending_delay.size() > 0 && pending_delay[0] > 0 && !(pf_rsp_valid && !pf_rsp_ready)) begin
         pending_delay[0] = pending_delay[0] - 1;
+      end
+
+      // Count down the queued waits too, so that each runs from its own request
+      if (wait_from_request) begin
+        for (int i = 1; i < pending_delay.size(); i++) begin
+          if (pending_delay[i] > 0) pending_delay[i] = pending_delay[i] - 1;
+        end
       end
 
       // Accept a new request
