@@ -258,6 +258,17 @@ TOP_fe_switch_full_rate = fdsp_fe_tb
 FILES_fe_switch_full_rate = dv/unit/fe/fe.f
 SEED_fe_switch_full_rate = 1
 ARGS_fe_switch_full_rate = +strict_switch +cycles=2000
+# Branches into fetch packets whose every word is a header with layout 0, at the two ends of the
+# request-ready range, with each response 1 to 3 cycles after its request transfers
+TESTS += fe_endless_s1 fe_endless_s2
+TOP_fe_endless_s1 = fdsp_fe_tb
+FILES_fe_endless_s1 = dv/unit/fe/fe.f
+SEED_fe_endless_s1 = 1
+ARGS_fe_endless_s1 = +endless +READY_PERCENT=40 +FETCH_MAX_WAIT=2 +FETCH_WAIT_FROM_REQUEST
+TOP_fe_endless_s2 = fdsp_fe_tb
+FILES_fe_endless_s2 = dv/unit/fe/fe.f
+SEED_fe_endless_s2 = 2
+ARGS_fe_endless_s2 = +endless +READY_PERCENT=70 +FETCH_MAX_WAIT=2 +FETCH_WAIT_FROM_REQUEST
 
 # Front end through the cluster
 TESTS += top_fe_targets_s1 top_fe_targets_s2 top_fe_targets_zero_wait
@@ -313,20 +324,20 @@ TOP_top_fe_reset_edge = fdsp_tb_top
 FILES_top_fe_reset_edge = dv/tb/fdsp_tb.f
 ARGS_top_fe_reset_edge = +TEST=fe_reset_edge +reset_edge_transfers
 # Zero-layout regions with program memory ready in 40, 55 and 70 percent of cycles,
-# each response 1 to 3 cycles after its request reaches the head of the queue
+# each response 1 to 3 cycles after its request transfers
 TESTS += top_fe_zero_region_ready40 top_fe_zero_region_ready55 top_fe_zero_region_ready70
 TOP_top_fe_zero_region_ready40 = fdsp_tb_top
 FILES_top_fe_zero_region_ready40 = dv/tb/fdsp_tb.f
 SEED_top_fe_zero_region_ready40 = 1
-ARGS_top_fe_zero_region_ready40 = +TEST=fe_zero_region +READY_PERCENT=40 +FETCH_MAX_WAIT=2
+ARGS_top_fe_zero_region_ready40 = +TEST=fe_zero_region +READY_PERCENT=40 +FETCH_MAX_WAIT=2 +FETCH_WAIT_FROM_REQUEST
 TOP_top_fe_zero_region_ready55 = fdsp_tb_top
 FILES_top_fe_zero_region_ready55 = dv/tb/fdsp_tb.f
 SEED_top_fe_zero_region_ready55 = 2
-ARGS_top_fe_zero_region_ready55 = +TEST=fe_zero_region +READY_PERCENT=55 +FETCH_MAX_WAIT=2
+ARGS_top_fe_zero_region_ready55 = +TEST=fe_zero_region +READY_PERCENT=55 +FETCH_MAX_WAIT=2 +FETCH_WAIT_FROM_REQUEST
 TOP_top_fe_zero_region_ready70 = fdsp_tb_top
 FILES_top_fe_zero_region_ready70 = dv/tb/fdsp_tb.f
 SEED_top_fe_zero_region_ready70 = 3
-ARGS_top_fe_zero_region_ready70 = +TEST=fe_zero_region +READY_PERCENT=70 +FETCH_MAX_WAIT=2
+ARGS_top_fe_zero_region_ready70 = +TEST=fe_zero_region +READY_PERCENT=70 +FETCH_MAX_WAIT=2 +FETCH_WAIT_FROM_REQUEST
 
 # .M units
 TESTS += mul_s1 mul_s2

@@ -561,6 +561,9 @@ again are left out, so the count is a lower bound of the conflicts.
 Each line is a known failure, a missed or unconfirmed target, or a weakness of the checks, with
 its reason.
 
+- The front-end testbench prints its pass line even when a bound checker fails in the simulator,
+  which goes on after a failed assertion. Such a run fails only through the `ERROR:` lines of its
+  log.
 - Synthesis misses the clock before repair in nine path groups (`make synth`): fetch_PG_PX
   -31.6, DP -179.6, E1_integer -101.9, E1_address -45.9, E1_M_steer -159.1, E3_E4_M -319.1,
   binary32_M -18.1, stall_tree -42.8 and inputs -2.5 ps. The worst, E3_E4_M, is the binary32
