@@ -112,6 +112,9 @@ module fdsp_l1p_model
       7, 8: delay = rng.range(2, 3);
       default: delay = rng.range(4, max_wait);
     endcase
+
+    // Hold the draw to FETCH_MAX_WAIT, which may lie below the default branch's floor of 4
+    if (delay > max_wait) delay = max_wait;
     return delay < min_wait ? min_wait : delay;
   endfunction
 
