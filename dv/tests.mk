@@ -1079,3 +1079,25 @@ ARGS_alone_loop_rate_random_s4 = +TEST=loop_rate_random +EXACT_RATE
 TOP_alone_loop_rate_directed_n16 = fdsp_model_alone
 FILES_alone_loop_rate_directed_n16 = dv/tests/model_alone.f
 ARGS_alone_loop_rate_directed_n16 = +TEST=loop_rate_directed_n16 +EXACT_RATE
+
+# Illegal programs under program-memory waits of 1 to 3 cycles and request ready at 40%, 55% and
+# 70%, with branches into a region of layout-0 headers, and with the header packets alone
+PM_WAIT = +FETCH_MIN_WAIT=1 +FETCH_MAX_WAIT=3
+TESTS += top_random_illegal_region_pm_wait_s1 top_random_illegal_region_pm_wait_s2
+TESTS += top_random_illegal_region_pm_wait_s3 top_random_illegal_header_pm_wait_s4
+TOP_top_random_illegal_region_pm_wait_s1 = fdsp_tb_top
+FILES_top_random_illegal_region_pm_wait_s1 = dv/tb/fdsp_tb.f
+SEED_top_random_illegal_region_pm_wait_s1 = 1
+ARGS_top_random_illegal_region_pm_wait_s1 = +TEST=random_illegal_region +READY_PERCENT=40 $(PM_WAIT)
+TOP_top_random_illegal_region_pm_wait_s2 = fdsp_tb_top
+FILES_top_random_illegal_region_pm_wait_s2 = dv/tb/fdsp_tb.f
+SEED_top_random_illegal_region_pm_wait_s2 = 2
+ARGS_top_random_illegal_region_pm_wait_s2 = +TEST=random_illegal_region +READY_PERCENT=55 $(PM_WAIT)
+TOP_top_random_illegal_region_pm_wait_s3 = fdsp_tb_top
+FILES_top_random_illegal_region_pm_wait_s3 = dv/tb/fdsp_tb.f
+SEED_top_random_illegal_region_pm_wait_s3 = 3
+ARGS_top_random_illegal_region_pm_wait_s3 = +TEST=random_illegal_region +READY_PERCENT=70 $(PM_WAIT)
+TOP_top_random_illegal_header_pm_wait_s4 = fdsp_tb_top
+FILES_top_random_illegal_header_pm_wait_s4 = dv/tb/fdsp_tb.f
+SEED_top_random_illegal_header_pm_wait_s4 = 4
+ARGS_top_random_illegal_header_pm_wait_s4 = +TEST=random_illegal_header +READY_PERCENT=40 $(PM_WAIT)

@@ -50,6 +50,15 @@ class random_illegal_header_test extends random_illegal_test;
   endfunction
 endclass
 
+// Illegal packets as above, and branches into a region of headers of layout 0
+class random_illegal_region_test extends random_illegal_header_test;
+  function new(string test_name, int unsigned test_seed);
+    super.new(test_name, test_seed);
+    region_percent = 50;
+    void'($value$plusargs("REGION_PERCENT=%d", region_percent));
+  endfunction
+endclass
+
 // Random interrupts and NMI over random packets of every kind: .M chains, binary32,
 // circular and split accesses, branches, multi-cycle NOPs, header packets and MVC
 // to LMR, AMR and FPCR
@@ -633,6 +642,10 @@ function automatic fdsp_test create_closure_test(string name, int unsigned seed)
     end
     "random_illegal_header": begin
       random_illegal_header_test created = new(name, seed);
+      test = created;
+    end
+    "random_illegal_region": begin
+      random_illegal_region_test created = new(name, seed);
       test = created;
     end
     "irq_random_mixed": begin

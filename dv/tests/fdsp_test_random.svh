@@ -95,6 +95,11 @@ class random_illegal_test extends fdsp_test;
   int cause_counts[5];
   bit header_zero = 0;
   int header_zero_count = 0;
+  int region_percent = 0;
+  int region_count = 0;
+  localparam bit [31:0] REGION_FIRST = 32'h0007_0000;
+  localparam bit [31:0] REGION_END = 32'h0007_F000;
+  localparam bit [31:0] REGION_WORD = 32'hE000_0000;
 
   function new(string test_name, int unsigned test_seed);
     super.new(test_name, test_seed);
@@ -170,6 +175,29 @@ class random_illegal_test extends fdsp_test;
     end
   endfunction
 
+  // Fill program memory from REGION_FIRST to REGION_END with headers of layout 0
+  function void fill_region();
+    for (bit [31:0] addr = REGION_FIRST; addr < REGION_END; addr += 4)
+    prog.img.write32(addr, REGION_WORD);
+  endfunction
+
+  // Branch through B5 to a random word of the region, with an ADD and NOP 4 in the delay
+  // slots. The handler comes back to the packet after the NOP 4.
+  function void region_branch();
+    bit [31:0] target;
+    bit [31:0] back;
+    target = REGION_FIRST + 32 * rng.range(0, int'((REGION_END - REGION_FIRST) / 32) - 17) +
+        4 * rng.range(0, 7);
+    constant(U_S2, 5, target);
+    void'(prog.pkt(breg(U_S2, 5)));
+    void'(prog.pkt(rr(OPC_ADD, U_L1, 3, 4, any_dst())));
+    void'(prog.pkt(nop(4)));
+    back = prog.here();
+    expect_exception(target, int'(back - target), CAUSE_UNDEFINED);
+    cause_counts[CAUSE_UNDEFINED]++;
+    region_count++;
+  endfunction
+
   // Build one illegal packet of the given cause; returns its address
   function void illegal_packet(int cause);
     word_t words[$];
@@ -243,12 +271,16 @@ class random_illegal_test extends fdsp_test;
       generator.drain();
       illegal_packet(block % 5);
       void'(prog.pkt(nop(5)));
+      if (region_percent > 0) begin
+        if (rng.chance(region_percent)) region_branch();
+      end
     end
     firs4_cross_packets();
+    if (region_percent > 0) fill_region();
     $display(
-        "[%s] illegal packets by cause: undefined %0d (%0d headers without compact words), unit %0d, cross %0d, collision %0d, return %0d",
-        name, cause_counts[0], header_zero_count, cause_counts[1], cause_counts[2], cause_counts[3],
-        cause_counts[4]);
+        "[%s] illegal packets by cause: undefined %0d (%0d headers without compact words, %0d branches into layout 0), unit %0d, cross %0d, collision %0d, return %0d",
+        name, cause_counts[0], header_zero_count, region_count, cause_counts[1], cause_counts[2],
+        cause_counts[3], cause_counts[4]);
     epilogue();
   endfunction
 
