@@ -128,7 +128,8 @@ The random tests take their length from `+PACKETS` or `+BLOCKS`, the generator's
 `+BRANCH_PERCENT`, `+NOP_PERCENT`, `+CHAIN_PERCENT` and `+SHARED_PERCENT`, and the memory models'
 random profile from `+GRANT_A_PERCENT`, `+GRANT_B_PERCENT`, `+STALL_PERCENT`, `+DATA_MAX_WAIT`,
 `+GRANT_HOLD_PERCENT`, `+GRANT_HOLD_MAX`, `+READY_PERCENT`, `+FETCH_MIN_WAIT` and
-`+FETCH_MAX_WAIT`. A random program must stay below about 1,500 packets, because main then
+`+FETCH_MAX_WAIT`. With `+FETCH_WAIT_FROM_REQUEST` each program-memory wait runs from its own
+request instead of from the response before it. A random program must stay below about 1,500 packets, because main then
 reaches the exception handler at 0x7000, and the program builder stops the run.
 
 By default the generator branches only to the packet right after the delay slots. With
@@ -166,6 +167,14 @@ and plain fetch packets mixed, and `loop_rate_directed_n16` runs one 16-packet l
 packets in four layouts. Each loop runs 40 iterations, and the test fails when an iteration after
 the second takes more than max(N, F) cycles or fewer than N. The `alone_loop_rate` twins run the
 same programs on the reference model, where each iteration must take N cycles.
+
+Code without packet ends is run under program-memory waits of 1 to 3 cycles with request ready
+in 40%, 55% or 70% of cycles. `fe_zero_region` fills 0x70000 to 0x7EFFF with headers of layout
+0, branches into it 12 times at each word of a fetch packet and runs straight code into it four
+times, and checks each of the 100 undefined-encoding exceptions with its EFR and NRP.
+`random_illegal_region` adds branches into such a region to the random illegal programs, and the
+front-end testbench's `+endless` mode (`fe_endless_s1` and `_s2`) branches to any halfword of one
+and takes its eight-slot packets until the exception.
 
 The RTL is in `rtl/` (`rtl/fdsp_cluster.f` is the shipped file list and `rtl/fdsp_checkers.f`
 adds the bound checker modules). The testbench is in `dv/`: memory models, the instruction-set
@@ -561,9 +570,9 @@ again are left out, so the count is a lower bound of the conflicts.
 Each line is a known failure, a missed or unconfirmed target, or a weakness of the checks, with
 its reason.
 
-- The front-end testbench prints its pass line even when a bound checker fails in the simulator,
-  which goes on after a failed assertion. Such a run fails only through the `ERROR:` lines of its
-  log.
+- The testbenches print their pass line even when a bound checker has failed in the simulator,
+  which goes on after a failed assertion. `make test` fails such a run on its exit status and the
+  `ERROR:` lines of its log, not on the pass line.
 - Synthesis misses the clock before repair in nine path groups (`make synth`): fetch_PG_PX
   -31.6, DP -179.6, E1_integer -101.9, E1_address -45.9, E1_M_steer -159.1, E3_E4_M -319.1,
   binary32_M -18.1, stall_tree -42.8 and inputs -2.5 ps. The worst, E3_E4_M, is the binary32
