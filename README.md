@@ -51,7 +51,7 @@ netlist as it was, as compared by hand after elaboration. The cluster's constrai
 the period, to match the controller's input delay. The fetch unit counts the execute packets that
 each stream holds by their ends, where it counted fetch packets, so that loops of six or more
 packets run at the rate that the specification now states. The figures under Measured results
-come from `make synth`, `make pnr` and `make kernels` on the RTL with these changes, and from the
+come from `make synth`, `make pnr` and `make kernels` on the RTL as it now stands, and from the
 last run of `.ci/run` on this repository as it now stands. The known issues at the end are the
 synthesis path groups that miss the clock before repair, the throughput with random-wait program
 memory, and the limits of the checks.
@@ -234,13 +234,13 @@ data memory, as the requirements state them.
 | Complex 16-bit matrix-vector | at least 90% of two complex matrix products per cycle | 97.9% with zero-wait program memory (0 fetch stall cycles); 68.4% with random-wait program memory (225 stall cycles) | `make matvec` |
 | Complex binary32 FIR | at least 7.5 multiplies per cycle | 7.90 with zero-wait program memory (0 fetch stall cycles); 4.63 with random-wait program memory (2,925 stall cycles) | `make cfir` |
 | Interrupt to first handler packet, no branch in flight | within 16 cycles | 8 cycles; 15 with an 8-cycle NOP in progress | `make test` (`top_irq_latency`) |
-| Synthesis, ASAP7 RVT, slow corner, 2.5 ns | no negative setup slack | +2.0 ps by the synthesis tool's layout estimate; with ideal clocks before buffering nine path groups are negative, worst E3_E4_M at -319.1 ps (see Known issues); 209,218 cells, 21,373 flops, 28,101 um2 | `make synth` |
-| Path groups before repair | no negative slack | fetch_PG_PX -31.6, DP -179.6, DC +234.7, E1_integer -101.9, E1_address -45.9, E1_M_steer -159.1, E2_M_tile +617.4, E3_E4_M -319.1, binary32_M -18.1, binary32_LS +161.3, E2_E5_load +275.1, writeback +841.0, pipe_ctrl +310.9, stall_tree -42.8, reset +753.5, inputs -2.5, outputs +588.5 (ps) | `make synth` |
-| Front end in synthesis | at most 5,000 flops | 33,834 of the 209,218 cells and 4,826 flops (`u_fetch` 7,979 and 2,350, `u_expand` 12,385 and 2,139, `u_dispatch` 13,470 and 337) | `make synth` |
-| Layout, setup, 2.5 ns | no negative setup slack | worst +125.3 ps at WC, +423.8 ps at BC, total negative slack 0 | `make pnr` |
-| Layout, hold | no negative hold slack | worst +10.5 ps at BC, +77.2 ps at WC, total negative slack 0 | `make pnr` |
+| Synthesis, ASAP7 RVT, slow corner, 2.5 ns | no negative setup slack | met with 0.0 ps to spare by the synthesis tool's layout estimate; with ideal clocks before buffering five path groups are negative, worst E3_E4_M at -262.8 ps (see Known issues); 211,817 cells, 21,397 flops, 28,335 um2 | `make synth` |
+| Path groups before repair | no negative slack | fetch_PG_PX -61.2, DP -32.9, DC +188.9, E1_integer +41.5, E1_address +64.0, E1_M_steer +305.3, E2_M_tile +735.7, E3_E4_M -262.8, binary32_M -97.1, binary32_LS +90.4, E2_E5_load +534.7, writeback +846.7, pipe_ctrl +178.6, stall_tree +145.8, reset +610.2, inputs -85.6, outputs +589.2 (ps) | `make synth` |
+| Front end in synthesis | at most 5,000 flops | 34,285 of the 211,817 cells and 4,834 flops (`u_fetch` 7,937 and 2,358, `u_expand` 12,573 and 2,139, `u_dispatch` 13,775 and 337) | `make synth` |
+| Layout, setup, 2.5 ns | no negative setup slack | worst +49.9 ps at WC, +389.4 ps at BC, total negative slack 0 | `make pnr` |
+| Layout, hold | no negative hold slack | worst +11.2 ps at BC, +69.1 ps at WC, total negative slack 0 | `make pnr` |
 | Layout, routing | every net routed, no DRC violation | 0 unrouted nets, 0 routing DRC violations | `make pnr` |
-| Layout, size | none | core 56,121 um2, cell area 33,552 um2, utilization 59.8%, 273,300 cells without fill and taps, 21,373 flops, 0 latches | `make pnr` |
+| Layout, size | none | core 56,608 um2, cell area 34,050 um2, utilization 60.1%, 278,265 cells without fill and taps, 21,397 flops, 0 latches | `make pnr` |
 | Routed netlist against the RTL | proved equal | equivalent (mode replace, registers free, 235 outputs) | `make pnr` |
 | Routed netlist from X, `loop_kernel` | passes, every control output known after reset | passes (done at cycle 588, 49 memory checks), no cycle with an unknown control output | `make pnr` |
 | Formal proofs | pass | result latency of every .L, .S, .M, binary32 and .D/load unit of both sides and load/store transfers under stall, proved unbounded; pipeline control (entries only at boundaries and never during a return, annulled packets, stall hold, write collisions) at small sizes, unbounded; fetch, expansion and dispatch in program order with nothing skipped or repeated, bounded at nine cycles from reset; dispatch alone on free expanded packets, unbounded by induction in 16 jobs, with a stream switch after two branch packets reached at step 4; 33 jobs pass, and the same properties pass bound into 15 cluster tests in the simulator | `make formal` |
@@ -573,20 +573,19 @@ its reason.
 - The testbenches print their pass line even when a bound checker has failed in the simulator,
   which goes on after a failed assertion. `make test` fails such a run on its exit status and the
   `ERROR:` lines of its log, not on the pass line.
-- Synthesis misses the clock before repair in nine path groups (`make synth`): fetch_PG_PX
-  -31.6, DP -179.6, E1_integer -101.9, E1_address -45.9, E1_M_steer -159.1, E3_E4_M -319.1,
-  binary32_M -18.1, stall_tree -42.8 and inputs -2.5 ps. The worst, E3_E4_M, is the binary32
+- Synthesis misses the clock before repair in five path groups (`make synth`): fetch_PG_PX
+  -61.2, DP -32.9, E3_E4_M -262.8, binary32_M -97.1 and inputs -85.6 ps. The worst, E3_E4_M, is the binary32
   normalization and rounding of the .M units in E4 into the result register. The .M unit alone showed +130.8 ps in that stage, so the miss comes with the
   cluster's placement of the path, and two rebalancing attempts of E3 and E4 did not close it in
   the whole cluster. The release's run had E3_E4_M alone negative, at
-  -204.0 ps. The synthesis tool's layout estimate meets the clock with +2.0 ps, and the layout met
-  setup with +125.3 ps (`make pnr`, see Measured results). Figures before repair moved by up to
-  about 150 ps between synthesis runs of nearly the same RTL: the run before the last change of
-  the fetch unit, which only raised a bound from twelve to sixteen, had five negative groups.
+  -204.0 ps. The synthesis tool's layout estimate meets the clock with 0.0 ps to spare, and the
+  layout met setup with +49.9 ps (`make pnr`, see Measured results). Figures before repair move by
+  up to about 150 ps between synthesis runs of nearly the same RTL, so the set of negative groups
+  changes from run to run.
 - Normal binary32 products of .M are rounded in E4 and not in E3 with a compound adder as the
   plan suggests, because the failing E4 path was the subnormal case, which stays in E4 either
   way.
-- Hold at the fast corner is met with +10.5 ps (`make pnr`), less than the 15 ps margin that hold
+- Hold at the fast corner is met with +11.2 ps (`make pnr`), less than the 15 ps margin that hold
   repair aims at, because routing adds delay after the repair. An earlier layout without a
   margin missed hold there by 1.37 ps.
 - With random-wait program memory the kernels reach 28.44 MACs per cycle, 68.4% and 4.63
