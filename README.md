@@ -47,14 +47,14 @@ model and tests, the formal proofs, the synthesis constraints in `syn/` and the 
 `dv/known_failures.txt`.
 
 Since the release the binary32 rounding helpers moved into the package, which left the elaborated
-netlist as it was, as compared by hand after elaboration. The cluster's constraints give the data-port requests an output delay of 70% of
-the period, to match the controller's input delay. The fetch unit counts the execute packets that
-each stream holds by their ends, where it counted fetch packets, so that loops of six or more
-packets run at the rate that the specification now states. The figures under Measured results
-come from `make synth`, `make pnr` and `make kernels` on the RTL as it now stands, and from the
-last run of `.ci/run` on this repository as it now stands. The known issues at the end are the
-synthesis path groups that miss the clock before repair, the throughput with random-wait program
-memory, and the limits of the checks.
+netlist as it was, as compared by hand after elaboration. The cluster's constraints give the
+data-port requests an output delay of 70% of the period, to match the controller's input delay.
+The fetch unit counts the execute packets that each stream holds by their ends, where it counted
+fetch packets, so that loops of six or more packets run at the rate that the specification now
+states. The figures under Measured results come from `make synth`, `make pnr` and `make kernels`
+on the RTL as it now stands, and from the last run of `.ci/run` on this repository. The known
+issues at the end are the synthesis path groups that miss the clock before repair, the
+throughput with random-wait program memory, and the limits of the checks.
 
 ## Features
 
@@ -573,15 +573,15 @@ its reason.
 - The testbenches print their pass line even when a bound checker has failed in the simulator,
   which goes on after a failed assertion. `make test` fails such a run on its exit status and the
   `ERROR:` lines of its log, not on the pass line.
-- Synthesis misses the clock before repair in five path groups (`make synth`): fetch_PG_PX
-  -61.2, DP -32.9, E3_E4_M -262.8, binary32_M -97.1 and inputs -85.6 ps. The worst, E3_E4_M, is the binary32
-  normalization and rounding of the .M units in E4 into the result register. The .M unit alone showed +130.8 ps in that stage, so the miss comes with the
-  cluster's placement of the path, and two rebalancing attempts of E3 and E4 did not close it in
-  the whole cluster. The release's run had E3_E4_M alone negative, at
-  -204.0 ps. The synthesis tool's layout estimate meets the clock with 0.0 ps to spare, and the
-  layout met setup with +49.9 ps (`make pnr`, see Measured results). Figures before repair move by
-  up to about 150 ps between synthesis runs of nearly the same RTL, so the set of negative groups
-  changes from run to run.
+- Synthesis misses the clock before repair in five path groups (`make synth`): fetch_PG_PX -61.2,
+  DP -32.9, E3_E4_M -262.8, binary32_M -97.1 and inputs -85.6 ps. The worst, E3_E4_M, is the
+  binary32 normalization and rounding of the .M units in E4 into the result register. The .M unit
+  alone showed +130.8 ps in that stage, so the miss comes with the cluster's placement of the
+  path, and two rebalancing attempts of E3 and E4 did not close it in the whole cluster. The
+  release's run had E3_E4_M alone negative, at -204.0 ps. The synthesis tool's layout estimate
+  meets the clock with 0.0 ps to spare, and the layout met setup with +49.9 ps (`make pnr`, see
+  Measured results). Figures before repair move by up to about 150 ps between synthesis runs of
+  nearly the same RTL, so the set of negative groups changes from run to run.
 - Normal binary32 products of .M are rounded in E4 and not in E3 with a compound adder as the
   plan suggests, because the failing E4 path was the subnormal case, which stays in E4 either
   way.
