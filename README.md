@@ -245,8 +245,8 @@ data memory, as the requirements state them.
 | Routed netlist from X, `loop_kernel` | passes, every control output known after reset | passes (done at cycle 588, 49 memory checks), no cycle with an unknown control output | `make pnr` |
 | Formal proofs | pass | result latency of every .L, .S, .M, binary32 and .D/load unit of both sides and load/store transfers under stall, proved unbounded; pipeline control (entries only at boundaries and never during a return, annulled packets, stall hold, write collisions) at small sizes, unbounded; fetch, expansion and dispatch in program order with nothing skipped or repeated, bounded at nine cycles from reset; dispatch alone on free expanded packets, unbounded by induction in 16 jobs, with a stream switch after two branch packets reached at step 4; 33 jobs pass, and the same properties pass bound into 15 cluster tests in the simulator | `make formal` |
 | Mutants of the cluster | every one killed, at most two waived | 105 rows, from 7 to 11 in each unit and 53 in control logic: 100 killed, 3 proved equivalent (m088, m105, m120), 2 waived (m108, m111) | `make mutants` |
-| Line and branch coverage | 90% each | lines 97.9% (1960 of 2003) and branches 96.1% (782 of 814) of the cluster's `rtl/` files before exclusions, 100% of both after the 75 listed exclusions, all 71 cover points hit, 187 cluster tests passed and the 2 known failures left out | `make coverage` |
-| Unit, cluster, controller and system tests | every test passes | 674 passed, 0 failed and 10 known failures (two `random_flow_irq` seeds and the three `l1d_review3_hit_conflict` seeds, each in both simulators), the 342 tests of `dv/tests.mk`, `dv/l1d/tests*.mk` and `dv/sys/tests.mk` in the simulator and in Verilator, in a run of `.ci/run` that took 32 minutes on eight cores | `make test` |
+| Line and branch coverage | 90% each | lines 97.9% (1967 of 2010) and branches 96.1% (784 of 816) of the cluster's `rtl/` files before exclusions, 100% of both after the 75 listed exclusions, all 71 cover points hit, 194 cluster tests passed and the 2 known failures left out | `make coverage` |
+| Unit, cluster, controller and system tests | every test passes | 694 passed, 0 failed and 10 known failures (two `random_flow_irq` seeds and the three `l1d_review3_hit_conflict` seeds, each in both simulators), the 352 tests of `dv/tests.mk`, `dv/l1d/tests*.mk` and `dv/sys/tests.mk` in the simulator and in Verilator, in a run of `.ci/run` that took 34 minutes on eight cores | `make test` |
 
 The random-wait program-memory runs are reported and not held to the requirements, which are
 stated for zero-wait memories. The program-memory model delivers about 0.43 fetch packets per
