@@ -721,20 +721,37 @@ module fdsp_fe_tb;
     idle();
   endtask
 
+  // Start a cycle of a random phase, with its reset in mid-traffic
+  task automatic start_random_cycle(input string phase, input logic reset_now);
+    @(negedge clk);
+    cycle++;
+    if (reset_now) begin
+      $display("phase %s: reset in mid-traffic at cycle %0d, %0d requests outstanding", phase,
+               cycle, u_fetch.out_count);
+      apply_reset(3);
+      @(negedge clk);
+      cycle++;
+    end
+    check_windows();
+  endtask
+
+  // Send the current stream back before it runs off the end of its region
+  task automatic send_back_near_end();
+    if (near_end(cur_ptr)) begin
+      @(negedge clk);
+      cycle++;
+      check_windows();
+      tgt_on = 1'b0;
+      handler_return = 1'b0;
+      drive(0, 1'b0, 1'b1, RANDOM_BASE);
+    end
+  endtask
+
   // Random consumer with branches, annulled targets and redirects
   task automatic run_random(input int unsigned cycles, input int unsigned reset_at);
     for (int unsigned n = 0; n < cycles; n++) begin
       int unsigned length;
-      @(negedge clk);
-      cycle++;
-      if (n == reset_at) begin
-        $display("phase random: reset in mid-traffic at cycle %0d, %0d requests outstanding",
-                 cycle, u_fetch.out_count);
-        apply_reset(3);
-        @(negedge clk);
-        cycle++;
-      end
-      check_windows();
+      start_random_cycle("random", n == reset_at);
 
       if (chance(1)) begin
         tgt_on = 1'b0;
@@ -774,13 +791,7 @@ module fdsp_fe_tb;
         idle(length == 0);
       end
 
-      if (near_end(cur_ptr)) begin
-        @(negedge clk);
-        cycle++;
-        check_windows();
-        tgt_on = 1'b0;
-        drive(0, 1'b0, 1'b1, RANDOM_BASE);
-      end
+      send_back_near_end();
     end
   endtask
 
@@ -819,16 +830,7 @@ module fdsp_fe_tb;
     for (int unsigned n = 0; n < cycles; n++) begin
       int unsigned length;
       logic issued;
-      @(negedge clk);
-      cycle++;
-      if (n == reset_at) begin
-        $display("phase endless: reset in mid-traffic at cycle %0d, %0d requests outstanding",
-                 cycle, u_fetch.out_count);
-        apply_reset(3);
-        @(negedge clk);
-        cycle++;
-      end
-      check_windows();
+      start_random_cycle("endless", n == reset_at);
 
       // Take the exception when the illegal packet reaches E1
       if (fault_pending && fault_countdown == 0) begin
@@ -889,14 +891,7 @@ module fdsp_fe_tb;
       end
       if (fault_pending && issued) fault_countdown--;
 
-      if (near_end(cur_ptr)) begin
-        @(negedge clk);
-        cycle++;
-        check_windows();
-        tgt_on = 1'b0;
-        handler_return = 1'b0;
-        drive(0, 1'b0, 1'b1, RANDOM_BASE);
-      end
+      send_back_near_end();
     end
   endtask
 
